@@ -1,0 +1,199 @@
+Architecture
+============
+
+Stackyard-DSP is one parameterized core, ``sy_dsp``. The scalar side fetches,
+decodes and executes execute packets in order and forwards the vector part of
+each packet into the vector queue. The vector side drains the queue in order
+through its own pipeline. Both sides expose their latencies, so the hardware
+never interlocks on registers. One clock ``clk_i`` and one asynchronous
+active-low reset ``rst_ni`` run the whole block.
+
+Builds
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Small
+     - Large
+     - Meaning
+   * - ``ISSUE_W``
+     - 4
+     - 8
+     - ops per fetch line and per execute packet at most
+   * - ``VLEN``
+     - 128
+     - 1024
+     - vector register bits
+   * - ``N_SALU``
+     - 1
+     - 2
+     - scalar ALUs
+   * - ``VQ_DEPTH``
+     - 8
+     - 16
+     - vector queue entries (packets)
+   * - ``ITCM_BYTES``
+     - 32768
+     - 65536
+     - two banks of fetch lines, even and odd
+   * - ``DTCM_BYTES``
+     - 65536
+     - 262144
+     - data TCM
+   * - ``DTCM_BANKS``
+     - 8
+     - 16
+     - low-order interleaved banks
+   * - ``DTCM_BANK_W``
+     - 32
+     - 128
+     - bank width in bits
+
+Every value between the two builds elaborates, and CI also builds a mid-span
+configuration (``VLEN`` 512, 16 banks of 64 bits, 128 KiB DTCM).
+
+Pipeline
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Module
+     - Work
+   * - F0
+     - ``sy_fetch``
+     - next fetch address, request to both ITCM banks (lines L and L+1)
+   * - F1
+     - ``sy_fetch``
+     - ITCM data into the fetch buffer
+   * - PA
+     - ``sy_fetch``, ``sy_loop_buffer``
+     - parallel-bit scan, packet assembly, loop decisions, loop-buffer read and capture, sequence tag
+   * - DC
+     - ``sy_dispatch``, ``sy_decode``
+     - op decode, class crossbar, legality, ``.new`` candidates, collision matrix
+   * - EX1
+     - ``sy_salu``, ``sy_branch``, ``sy_sls``, ``sy_vcap``, ``sy_ctrl``
+     - register read, SALU, guards, branch resolution, addresses, vector operand capture, commit decision
+   * - EX2
+     - ``sy_sls``, ``sy_dtcm``
+     - scalar DTCM bank arbitration and SRAM access, AXI access
+   * - EX3
+     - ``sy_sls``
+     - load alignment and write-back
+   * - VR
+     - ``sy_vissue``
+     - queue head, vector and lane-predicate register read, issue
+   * - V1..V3
+     - ``sy_valu``, ``sy_vperm``, ``sy_vmac``, ``sy_vlsu``
+     - unit stages. A result of latency L is written at the end of VR + L - 1
+
+A result written at the end of cycle ``issue + L - 1`` is read by the packet
+issued ``L`` cycles later, so plain registered writes meet every latency
+without bypass paths. A stall holds the stalled stage and every younger stage
+while older work runs on. Under the shadow rules of the instruction set this
+can only make results land earlier relative to later packets.
+
+On the scalar side, EX1 is held by the vector queue being full, by SYNC, by an
+EX2 bank wait, by an AXI access in flight, and by the branch commit rule. On
+the vector side only the load-store bank stage (V1) can stall, and it holds
+vector issue with it. VALU and VMAC have no stall input.
+
+Interfaces between units
+------------------------
+
+The bundles are packed structs in ``sy_pkg``. Every write port carries the
+sequence tag of its packet, which the testbench's commit monitor uses and
+synthesis removes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Bundle
+     - Timing
+   * - ``sy_fetch``
+     - ``sy_dispatch``
+     - ``fetch_pkt_t``, with ``ready`` back
+     - one packet a cycle from the PA register
+   * - ``sy_dispatch``
+     - EX1 units, ``sy_ctrl``
+     - ``dec_pkt_t``
+     - the EX1 register, held while EX1 stalls
+   * - EX1 units
+     - ``sy_ctrl``
+     - hold, exception and guard-pass bits
+     - combinational in EX1
+   * - ``sy_ctrl``
+     - all
+     - commit, ``redirect_t`` (flush)
+     - commit is the cycle's decision, a flush clears DC and EX1
+   * - EX1
+     - ``sy_fetch``
+     - ``commit_t``
+     - branch target reaches F0 in the commit cycle
+   * - ``sy_ctrl``
+     - ``sy_fetch``
+     - ``loop_state_t``
+     - committed loop registers, reloaded on a flush
+   * - ``sy_vcap``
+     - ``sy_vq``
+     - ``vq_entry_t``
+     - atomic enqueue in the commit cycle
+   * - ``sy_vq``
+     - ``sy_vissue``
+     - head entry and pop
+     - pop in VR
+   * - ``sy_vissue``
+     - ``sy_vlsu``
+     - VLS op with address, stride, store data and mask
+     - issue in VR, bank stage in V1
+   * - ``sy_sls``, ``sy_vlsu``, ``sy_dma_slave``
+     - ``sy_dtcm``
+     - per-bank requests, grants, read data
+     - grant in the request cycle, data the cycle after
+   * - ``sy_dma_slave``
+     - ``sy_fetch``
+     - ``dma_req_t`` into the ITCM
+     - grant in the request cycle, data the cycle after
+
+Commit
+------
+
+``sy_ctrl`` commits the packet in EX1 when no unit holds it, no exception is
+raised and no interrupt is taken. All writes of latency 1, the vector enqueue,
+the branch, the loop updates and the start of a scalar memory access happen
+only in the commit cycle. A packet that is not committed has no effect, which
+keeps exceptions and interrupts precise.
+
+Trace signals
+-------------
+
+``sy_dsp`` declares the signals below for the testbench's commit monitor. No
+port depends on them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Contents
+   * - ``trc_commit``
+     - valid, sequence tag and address of the packet committed this cycle
+   * - ``trc_exc``
+     - valid, sequence tag, address and cause of an exception taken at the packet in EX1
+   * - ``trc_irq``
+     - valid, id and return address of an interrupt taken before the packet in EX1
+   * - ``trc_sreg_wr``
+     - every scalar register write port (``sreg_wr_t``)
+   * - ``trc_pred_wr``
+     - every predicate write port (``pred_wr_t``)
+   * - ``trc_creg_wr``
+     - control register writes by MVC and by the loop logic
+   * - ``trc_vreg_wr``, ``trc_lp_wr``, ``trc_acc_wr``
+     - vector register, lane predicate and accumulator write ports
+   * - ``trc_mem_wr``
+     - DTCM writes granted to the scalar and vector sides, per bank

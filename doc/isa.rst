@@ -1,0 +1,704 @@
+Instruction set
+===============
+
+Stackyard-DSP executes execute packets of 1 to ``ISSUE_W`` ops of 32 bits. The
+scalar side executes every packet in order and forwards the vector ops of each
+packet, as one vector packet, to the vector queue. Latencies are exposed and the
+hardware never interlocks on registers. The encoding is the project's own.
+
+Architectural state
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Size
+     - Reset
+   * - Scalar registers ``r0`` to ``r31``
+     - 32 bits each, ``r0`` is an ordinary register
+     - 0
+   * - Predicates ``p0`` to ``p7``
+     - 1 bit each
+     - 0
+   * - Vector registers ``v0`` to ``v15``
+     - ``VLEN`` bits each
+     - not reset
+   * - Lane predicates ``lp0`` to ``lp7``
+     - ``VLEN/8`` bits, one per byte lane
+     - not reset
+   * - Accumulators ``a0`` to ``a7``
+     - 48 bits per 16-bit lane, ``VLEN/16`` lanes
+     - not reset
+   * - Control registers
+     - see `Control registers`_
+     - see there
+   * - PC
+     - address of the next packet
+     - ``boot_addr_i``
+
+A program must write a vector register, lane predicate or accumulator before
+reading it. The reference model flags a read of a never-written one.
+
+Byte order is little-endian everywhere. Lane ``i`` of a vector with element
+size ``e`` bytes occupies bytes ``i*e`` to ``i*e+e-1``. A complex int16 element
+is a pair of int16 lanes, the real part in the even lane.
+
+Packets
+-------
+
+Bit 31 of an op is its parallel bit. An op with the bit set chains the next op
+in memory into the same execute packet, so a packet ends at the first op whose
+parallel bit is clear. A packet starts at any 4-byte aligned address and may
+cross a fetch-line boundary (a fetch line holds ``ISSUE_W`` ops). A chain of
+more than ``ISSUE_W`` ops raises an illegal-packet exception at the packet that
+would hold the ``ISSUE_W+1``-th op.
+
+Each op belongs to a class, and the k-th op of a class in a packet goes to unit
+k of that class. Op position inside the packet does not matter.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Encoding classes (bits 24:22)
+     - Units
+   * - SALU
+     - 0, 1
+     - ``N_SALU`` (1 small, 2 large)
+   * - CTL
+     - 2
+     - 1
+   * - SLS
+     - 3
+     - 1
+   * - VALU
+     - 4, 5
+     - 1
+   * - VMAC
+     - 6
+     - 1
+   * - VLS
+     - 7
+     - 2
+
+More ops of a class than units, an undefined encoding, an illegal ``.new``, or
+a branch, return or SYNC inside the delay packets of a branch raises the
+illegal-packet exception. An illegal packet commits nothing.
+
+All sources are read at the start of the packet. A result lands after its
+latency, counted in packets of its own side, so the packet issued ``L``
+packets after the producer is the first that sees it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Op
+     - Latency (packets)
+   * - SALU ops, MVC, post-increment of an address register
+     - 1
+   * - Scalar load (DTCM or AXI), VEXT
+     - 3
+   * - VALU and permute ops
+     - 2
+   * - VMAC ops writing a vector register (VMOVA, VACCR out)
+     - 4
+   * - Vector load
+     - 4
+   * - Branch and return
+     - 3 delay packets
+
+Op word
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 31
+     - ``P``
+     - parallel bit
+   * - 30
+     - ``GN``
+     - the guard reads the ``.new`` value of its predicate
+   * - 29
+     - ``G``
+     - the op is guarded
+   * - 28
+     - ``GZ``
+     - guard on the complement
+   * - 27:25
+     - ``GP``
+     - guard predicate
+   * - 24:22
+     - ``CLS``
+     - encoding class
+   * - 21:19
+     - ``MJ``
+     - major opcode
+   * - 18:0
+     - body
+     - per format below
+
+With ``G`` clear the op always executes, and ``GN``, ``GZ`` and ``GP`` must be
+zero. With ``G`` set the op executes when ``p[GP] XOR GZ`` is 1. A guarded op
+that fails its guard writes nothing, accesses no memory, raises no exception
+and, for a vector op, stays in its vector packet as a no-op.
+
+Operand notation: ``rd``, ``ra``, ``rb``, ``rs`` are 5-bit scalar register
+numbers, ``pd``, ``pa``, ``pb`` 3-bit predicates, ``vd``, ``va``, ``vb`` 4-bit
+vector registers, ``lp`` 3-bit lane predicates and ``ac`` a 3-bit accumulator.
+``N`` is a 1-bit ``.new`` flag on the scalar source it follows. ``simmN`` is
+sign-extended, ``uimmN`` zero-extended. Bits not named are zero, and a set
+unnamed bit is an undefined encoding.
+
+SALU ops (classes 0 and 1)
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - CLS.MJ
+     - Mnemonic
+     - Body
+     - Operation
+   * - 0.0
+     - ALU ``rd, ra, rb, fn``
+     - ``rd[18:14] ra[13:9] rb[8:4] fn[3:0]``
+     - ``rd = ra fn rb``, fn in the ALU table
+   * - 0.1
+     - CMP ``pd, ra, rb, cond``
+     - ``pd[18:16] ra[13:9] rb[8:4] cond[2:0]``
+     - ``pd = (ra cond rb)``
+   * - 0.2
+     - PLOG ``pd, pa, pb, fn``
+     - ``pd[18:16] pa[15:13] pb[12:10] fn[2:0]``
+     - ``pd = pa fn pb``
+   * - 0.4 to 0.7
+     - MVKH ``rd, uimm16``
+     - ``rd[20:16] imm[15:0]`` (bits 20:19 overlay ``MJ[1:0]``)
+     - ``rd = {imm, rd[15:0]}``
+   * - 1.0
+     - ADDI ``rd, ra, simm9``
+     - ``rd[18:14] ra[13:9] imm[8:0]``
+     - ``rd = ra + imm``
+   * - 1.1
+     - ANDI ``rd, ra, simm9``
+     - ``rd[18:14] ra[13:9] imm[8:0]``
+     - ``rd = ra & imm``
+   * - 1.2
+     - SHI ``rd, ra, kind, uimm5``
+     - ``rd[18:14] ra[13:9] kind[8:7] sh[4:0]``
+     - kind 0 ``<<``, 1 logical ``>>``, 2 arithmetic ``>>``
+   * - 1.3
+     - CMPI ``pd, ra, simm8, cond``
+     - ``pd[18:16] cond[15:13]`` then ``ra[12:8] imm[7:0]``
+     - ``pd = (ra cond imm)``
+   * - 1.4 to 1.7
+     - MOVK ``rd, simm16``
+     - ``rd[20:16] imm[15:0]``
+     - ``rd = imm``
+
+MOVK and MVKH own bits 20:0, so their major field is only bit 21. Together they
+load any 32-bit constant in two packets, or in one when MOVK comes first and
+MVKH reads ``rd`` at packet start (MVKH keeps the old low half).
+
+ALU functions: 0 ADD, 1 SUB (``ra - rb``), 2 AND, 3 OR, 4 XOR, 5 SLL, 6 SRL,
+7 SRA (shift counts use ``rb[4:0]``), 8 MIN, 9 MAX (signed), 10 MINU, 11 MAXU,
+12 MPY (signed ``ra[15:0] * rb[15:0]``, 32-bit result), 13 MPYU (unsigned),
+14 ABS (``|ra|``, ``rb`` must be 0, ``abs(-2^31) = -2^31``). Code 15 is undefined.
+Arithmetic wraps modulo 2^32.
+
+Compare conditions (CMP, CMPI, VCMP): 0 EQ, 1 NE, 2 LT, 3 LE, 4 GT, 5 GE (signed),
+6 LTU, 7 GEU (unsigned; CMPI compares with the sign-extended immediate taken as
+unsigned).
+
+Predicate functions: 0 AND, 1 OR, 2 XOR, 3 ANDN (``pa & !pb``), 4 NOT (``!pa``),
+5 MOV (``pa``). Codes 6 and 7 are undefined. For NOT and MOV ``pb`` must be 0.
+
+CTL ops (class 2)
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - MJ
+     - Mnemonic
+     - Body
+     - Operation
+   * - 0
+     - B ``simm19``
+     - ``off[18:0]``
+     - branch to ``PKT + 4*off``, where ``PKT`` is the address of the packet's first op
+   * - 1
+     - BR ``ra``, RETI, RETN, RETE
+     - ``kind[18:16] N[15] ra[13:9]``
+     - kind 0 branch to ``ra``, 1 to IRP, 2 to NRP, 3 to EPC
+   * - 2
+     - LOOP ``n, start, len, rc``
+     - ``n[18] rc[17:13] start[12:8] len[7:0]``
+     - loop ``n`` with count ``rc``
+   * - 3
+     - LOOPI ``n, start, len, count``
+     - ``n[18] count[17:11] start[10:7] len[6:0]``
+     - loop ``n`` with count ``uimm7``
+   * - 4
+     - MVC ``dir, r, cr``
+     - ``dir[18] r[17:13] cr[5:0]``
+     - dir 0 ``r = CR[cr]``, dir 1 ``CR[cr] = r``
+   * - 5
+     - SYNC ``mask, m``
+     - ``m[16] mask[15:0]``
+     - wait for vector registers in ``mask``, and memory with ``m``
+   * - 6
+     - NOP
+     - all zero
+     - nothing
+
+The branch target of B, BR and the returns takes effect after 3 delay packets,
+counted in executed packets. Targets are 4-byte aligned (BR and the returns
+ignore bits 1:0). The returns also restore the saved enable of their level when
+they commit (see `Interrupts and exceptions`_).
+
+For LOOP and LOOPI, the loop start is ``PKT + 4*start`` and the end packet is
+the packet whose first op is at ``start_address + 4*len``. A count of 0 runs as
+1. LOOP0 (``n`` = 0) is the inner loop and LOOP1 the outer.
+
+SLS ops (class 3)
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - MJ
+     - Mnemonic
+     - Body
+     - Operation
+   * - 0
+     - LD ``rd, [ra + simm5*size]``
+     - ``rd[18:14] ra[13:9] size[8:7] z[6] pi[5] off[4:0]``
+     - load 1, 2 or 4 bytes, sign-extended unless ``z``
+   * - 1
+     - ST ``rs, [ra + simm5*size]``
+     - ``rs[18:14] ra[13:9] size[8:7] N[6] pi[5] off[4:0]``
+     - store the low 1, 2 or 4 bytes of ``rs``
+   * - 2
+     - VEXT ``rd, vs, rb, size``
+     - ``rd[18:14] vs[13:10] size[9:8] z[7] rb[4:0]``
+     - ``rd`` = element ``rb mod (VLEN/8/size)`` of ``vs``, sign-extended unless ``z``
+
+``size`` is 0 byte, 1 half, 2 word (3 undefined). With ``pi`` clear the address
+is ``ra + off*size``. With ``pi`` set the address is ``ra`` and ``ra`` becomes
+``ra + off*size`` with latency 1 (post-increment). A scalar address must be
+aligned to its size, or the misaligned-access exception is raised. Addresses
+``[0, DTCM_BYTES)`` go to the DTCM and all others to the AXI master.
+
+VEXT reads a vector register through the scalar side's narrow port. It is legal
+only after a SYNC naming ``vs`` and before any later vector write to ``vs`` is
+forwarded. The model flags other uses.
+
+VALU ops (class 4)
+------------------
+
+Element types ``t``: 0 int8, 1 int16, 2 int32, 3 complex int16.
+
+.. list-table::
+   :header-rows: 1
+
+   * - MJ
+     - Mnemonic
+     - Body
+     - Operation
+   * - 0
+     - VARITH ``vd, va, vb, t, s, fn``
+     - ``vd[18:15] va[14:11] vb[10:7] t[6:5] s[4] fn[3:0]``
+     - per lane ``vd = va fn vb``
+   * - 1
+     - VARITHS ``vd, va, rs, t, s, fn``
+     - ``vd[18:15] va[14:11] rs[10:6] N[5] t[4:3] s[2] fn[1:0]``
+     - as VARITH with ``vb`` every lane = ``rs`` truncated to the lane; fn 0 ADD, 1 SUB, 2 MIN, 3 MAX
+   * - 2
+     - VSHI ``vd, va, sh, t, kind, rnd``
+     - ``vd[18:15] va[14:11] sh[10:6] t[5:4] kind[3:2] rnd[1:0]``
+     - per lane shift by ``uimm5``
+   * - 3
+     - VSHR ``vd, va, rs, t, kind, rnd``
+     - ``vd[18:15] va[14:11] rs[10:6] t[5:4] kind[3:2] rnd[1:0]``
+     - per lane shift by ``rs`` (a count at or above the lane width gives the fully shifted value)
+   * - 4
+     - VCMP ``lpd, va, vb, t, cond``
+     - ``lpd[18:16] va[14:11] vb[10:7] t[6:5] cond[2:0]``
+     - every byte of lane ``i`` of ``lpd`` = ``(va[i] cond vb[i])``
+   * - 5
+     - VCMPS ``lpd, va, rs, t, cond``
+     - ``lpd[18:16] va[14:11] rs[10:6] N[5] t[4:3] cond[2:0]``
+     - as VCMP against ``rs`` truncated to the lane
+   * - 6
+     - VLOGIC ``vd, va, vb, fn``
+     - ``vd[18:15] va[14:11] vb[10:7] fn[2:0]``
+     - bitwise: 0 AND, 1 OR, 2 XOR, 3 ANDN (``va & ~vb``), 4 NOT (``~va``)
+
+VARITH functions: 0 ADD, 1 SUB, 2 MIN, 3 MAX, 4 ABS (``|va|``), 5 NEG
+(``-va``), 6 AVG (``(va + vb + 1) >> 1`` without overflow), 7 CONJ (complex
+only: negate the imaginary lane), 8 MINU, 9 MAXU. With ``s`` set, ADD, SUB,
+ABS, NEG and CONJ saturate to the lane's signed range, otherwise they wrap.
+With type complex int16 only ADD, SUB, NEG and CONJ are defined, each acting
+on both int16 lanes. Other codes and combinations are undefined, as are
+MIN, MAX, MINU, MAXU and AVG with ``s`` set.
+
+Shift kinds: 0 SLL (wrapping), 1 SLL saturating, 2 SRL, 3 SRA. Complex int16
+shifts as int16. Rounding applies to right shifts by ``n > 0``: 0 truncate
+(floor), 1 half up (add ``2^(n-1)`` then shift), 2 half to even, 3 half away
+from zero. For left shifts ``rnd`` must be 0.
+
+Permute ops (class 5)
+---------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - MJ
+     - Mnemonic
+     - Body
+     - Operation
+   * - 0
+     - VSEL ``vd, va, vb, lp``
+     - ``vd[18:15] va[14:11] vb[10:7] lp[2:0]``
+     - per byte ``vd = lp ? va : vb``
+   * - 1
+     - VBCST ``vd, rs, t``
+     - ``vd[18:15] rs[10:6] N[5] t[4:3]``
+     - every lane of ``vd`` = ``rs`` truncated to the lane (complex: ``rs`` holds the pair)
+   * - 2
+     - VSHUF ``vd, va, vb, t``
+     - ``vd[18:15] va[14:11] vb[10:7] t[6:5]``
+     - lane ``i`` of ``vd`` = lane ``vb[i] mod lanes`` of ``va``
+   * - 3
+     - VWIN ``vd, va, vb, rs``
+     - ``vd[18:15] va[14:11] vb[10:7] rs[5:1] N[0]``
+     - ``vd`` = bytes ``k`` to ``k+VLEN/8-1`` of ``{vb, va}``, ``k = rs mod (VLEN/8)``
+   * - 4
+     - VLPMOV ``dir, v, lp``
+     - ``dir[18] v[17:14] lp[2:0]``
+     - dir 0 ``v = zero-extended lp``, dir 1 ``lp = v[VLEN/8-1:0]``
+   * - 5
+     - VLPLOG ``lpd, lpa, lpb, fn``
+     - ``lpd[18:16] lpa[15:13] lpb[12:10] fn[2:0]``
+     - per bit, functions as PLOG
+
+In VSHUF the lane index is read from lane ``i`` of ``vb`` as an unsigned value
+of the lane width. VWIN takes ``va`` as the low half of the concatenation, so a
+count of 0 gives ``va``.
+
+VMAC ops (class 6)
+------------------
+
+The MAC works on ``VLEN/16`` lanes of 16 bits, each with a 48-bit lane in every
+accumulator. ``ow`` selects the overwrite variant (``ac = product``) instead of
+``ac += product``. Products are exact and the 48-bit accumulate wraps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - MJ
+     - Mnemonic
+     - Body
+     - Operation, per lane ``i``
+   * - 0
+     - VMAC ``ac, va, vb, ow``
+     - ``ac[18:16] ow[15] va[14:11] vb[10:7]``
+     - ``ac[i] (+)= va[i] * vb[i]`` (int16)
+   * - 1
+     - VMACS ``ac, va, rs, ow``
+     - ``ac[18:16] ow[15] va[14:11] rs[10:6] N[5]``
+     - ``ac[i] (+)= va[i] * rs[15:0]``
+   * - 2
+     - VMACB ``ac, va, vb, rs, ow``
+     - ``ac[18:16] ow[15] va[14:11] vb[10:7] rs[5:1] N[0]``
+     - ``ac[i] (+)= va[i] * vb[rs mod (VLEN/16)]``
+   * - 3
+     - VDOT8 ``ac, va, vb, ow``
+     - ``ac[18:16] ow[15] va[14:11] vb[10:7]``
+     - ``ac[i] (+)= a[2i]*b[2i] + a[2i+1]*b[2i+1]`` on int8 bytes
+   * - 4
+     - VCMUL ``ac, va, vb, ow, cj``
+     - ``ac[18:16] ow[15] va[14:11] vb[10:7] cj[6]``
+     - complex ``va * vb`` (``va * conj(vb)`` with ``cj``): real part into even lanes, imaginary into odd
+   * - 5
+     - VMOVA ``vd, ac, sh, rnd, s, clr``
+     - ``vd[18:15] ac[14:12] sh[11:7] rnd[6:5] s[4] clr[3]``
+     - ``vd[i] = (ac[i] >> sh)`` rounded by ``rnd``, low 16 bits or saturated with ``s``; with ``clr`` the accumulator is cleared
+   * - 6
+     - VACCR ``dir, v, ac, slice``
+     - ``dir[18] v[17:14] ac[13:11] slice[10:9]``
+     - dir 0 ``v[i] = ac[i][16*slice+15:16*slice]``, dir 1 that slice of ``ac[i]`` = ``v[i]``
+
+Every VMAC op reads and writes its accumulator in the last MAC stage, so a MAC
+may follow a MAC on the same accumulator in the next vector packet, and a VMOVA
+right after the last MAC sees the final sum. VMOVA with ``clr`` leaves zero in
+the accumulator, so the next MAC into it starts a new sum. VACCR slice 3 is
+undefined. VMOVA and VACCR out write ``vd`` with latency 4.
+
+VLS ops (class 7)
+-----------------
+
+Element size ``e``: 0 byte, 1 half, 2 word (3 undefined). Addresses are byte
+offsets into the DTCM, taken modulo ``DTCM_BYTES``, so an access that runs past
+the top wraps to offset 0. Any byte alignment is legal.
+
+.. list-table::
+   :header-rows: 1
+
+   * - MJ
+     - Mnemonic
+     - Body
+     - Operation
+   * - 0
+     - VLD ``vd, [ra + simm7*2^e]``
+     - ``vd[18:15] ra[14:10] e[9:8] pi[7] off[6:0]``
+     - ``vd`` = ``VLEN/8`` bytes from the address
+   * - 1
+     - VST ``vs, [ra + simm7*2^e]``
+     - ``vs[18:15] ra[14:10] e[9:8] pi[7] off[6:0]``
+     - store ``vs``
+   * - 2
+     - VLDS ``vd, [ra], rs, e``
+     - ``vd[18:15] ra[14:10] e[9:8] rs[4:0]``
+     - element ``i`` from ``ra + i*rs``
+   * - 3
+     - VSTS ``vs, [ra], rs, e``
+     - ``vs[18:15] ra[14:10] e[9:8] rs[4:0]``
+     - element ``i`` to ``ra + i*rs``
+   * - 4
+     - VSTM ``vs, [ra + simm4*2^e], lp``
+     - ``vs[18:15] ra[14:10] e[9:8] pi[7] lp[6:4] off[3:0]``
+     - store the bytes of ``vs`` whose ``lp`` bit is set
+
+Post-increment (``pi``) works as for scalar ops and writes ``ra`` with latency
+1 on the scalar side. The stride ``rs`` of VLDS and VSTS is a signed byte
+count. A strided access holds vector issue until all its elements are done.
+Each cycle it serves, in every bank, the oldest pending bank row together with
+every other pending element in that row, so it takes as many cycles as the
+largest number of distinct rows that its elements need in one bank (at least
+one).
+
+``.new`` operands
+-----------------
+
+A source marked ``N`` (and a guard with ``GN``) takes the value that a SALU op
+of the same packet writes to that register or predicate. It is legal for a
+guard, the data of ST, the register of BR, and the scalar operand of a vector
+op (VARITHS, VCMPS, VBCST, VWIN, VMACS, VMACB). It is illegal, and raises the
+illegal-packet exception, when no SALU op of the packet names that register as
+its destination, or when a producer itself has a ``.new`` guard. Every SALU op
+naming the register is a candidate, and the one that passes its guard supplies
+the value. If none passes, ``.new`` reads the register's value at packet start.
+Two passing candidates are a write collision.
+
+Write collisions
+----------------
+
+Two writes in one packet that pass their guards and target one scalar
+register, predicate or vector register raise the write-collision exception,
+whatever their latencies, and the packet has no effect. The writers are the
+SALU results, MVC to a scalar register, MVC to PRED (which writes all
+predicates), a scalar load or VEXT destination, the scalar and vector
+post-increments, and the vector destinations of the VALU, VMAC and VLS ops.
+Complementary guarded writes are legal.
+
+Shadow rules
+------------
+
+The hardware does not check these rules. The reference model flags every
+violation, and the random generator never produces one.
+
+- No packet reads a register (scalar, predicate, vector, lane predicate,
+  accumulator through a move) inside the shadow of a pending write to it, that
+  is, after the producer and before the packet that first sees the result.
+- A write issued inside the shadow of a pending write to the same register
+  lands strictly after it.
+- A scalar and a vector access to overlapping bytes with no SYNC (with ``m``)
+  between them is flagged. Two stores of one packet to overlapping bytes are
+  flagged.
+- VEXT outside the window given above is flagged.
+
+Under these rules no stall, bubble or drain changes a result.
+
+Memory ordering
+---------------
+
+Scalar accesses take effect in program order, and so do vector accesses.
+Inside one packet, loads see memory as it was before the packet's stores (this
+holds for the two VLS slots, which the hardware serializes with loads first).
+Between the two sides, SYNC with ``m`` is the only ordering point: it waits
+until every earlier vector load and store has completed.
+
+SYNC
+----
+
+SYNC holds the scalar side until every vector packet forwarded before it has
+issued, no pending write to a vector register named in ``mask`` remains, and
+with ``m`` every earlier vector memory access has completed. The vector ops of
+the SYNC's own packet are forwarded after it completes. SYNC inside the delay
+packets of a branch is illegal.
+
+Branches
+--------
+
+A branch, BR or return has 3 delay packets, counted in executed packets. The
+static shadow of a packet holding a branch op (whether its guard passes or not)
+is the 3 packets that follow it in execution order, and a branch op, a return
+or a SYNC in that shadow raises the illegal-packet exception. A scalar load or
+store in the third delay packet is also illegal, so that interrupt entry never
+waits for one (VEXT is allowed there). If a loop end packet sits among the
+delay packets it does its back-edge and decrement as usual. If the branch
+lands right after a loop end packet, the branch target replaces the back-edge
+target and the count is still decremented.
+
+Hardware loops
+--------------
+
+LOOP0 (inner) and LOOP1 (outer) each hold a start address, an end packet
+address and a count. Rules:
+
+- The end packet must be at least 3 packets after the setup packet in
+  execution order. A MVC to a loop register must also come at least 3 packets
+  before the end packet it affects.
+- When the end packet executes with count above 1, the count drops by one and
+  the next packet is the start packet, with no bubble. With count 1 the count
+  drops to 0 and execution falls through. When both loops end on one packet,
+  LOOP0 is handled first, and LOOP1 only when LOOP0 falls through.
+- Both bodies together must fit the 32-packet loop buffer. Capturing the 33rd
+  packet raises the loop-overflow exception on that packet.
+- A guarded setup whose guard fails changes nothing.
+- Loop state is architectural in the LC, LS and LE control registers. A
+  handler that uses loops saves and restores them.
+
+Control registers
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Number
+     - Name
+     - Contents
+     - Reset
+   * - 0
+     - CSR
+     - bit 0 GIE, 1 PGIE (irq), 2 NPGIE (NMI), 3 EPGIE (exception), 4 NMI active, 5 exception active
+     - 0
+   * - 1
+     - IER
+     - interrupt enables, bit n for irq n
+     - 0
+   * - 2
+     - IFR
+     - synchronized irq levels (read only)
+     - 0
+   * - 3
+     - ISTP
+     - vector table base, aligned to a fetch line
+     - 0
+   * - 4, 5, 6
+     - IRP, NRP, EPC
+     - return addresses of irq, NMI, exception
+     - 0
+   * - 7, 8
+     - ECAUSE, EADDR
+     - last exception cause, and the faulting data address (bus error, misaligned) or 0
+     - 0
+   * - 9, 10, 11
+     - LC0, LS0, LE0
+     - LOOP0 count, start, end packet address
+     - 0
+   * - 12, 13, 14
+     - LC1, LS1, LE1
+     - LOOP1 count, start, end packet address
+     - 0
+   * - 15
+     - PRED
+     - predicates in bits 7:0
+     - 0
+   * - 16, 17
+     - CYCLO, CYCHI
+     - 64-bit cycle counter (read only, CYCHI is latched when CYCLO is read)
+     - 0
+   * - 18, 19
+     - EBT, EBD
+     - branch pending at exception entry: target, and delay packets still owed in bits 1:0
+     - 0
+
+Writes to read-only registers and reads or writes of undefined numbers raise
+the illegal-packet exception.
+
+Interrupts and exceptions
+-------------------------
+
+The vector table holds one fetch line per entry at ``ISTP + entry *
+ISSUE_W*4``. Entry 0 is the NMI, entry ``n+1`` is irq ``n`` and entry 17 is
+the exception vector.
+
+An irq is taken when GIE and its IER bit are set, and the NMI whenever the NMI
+active bit is clear. Priority is NMI, then irq 0 to 15. An interrupt is taken at
+the boundary before the packet in EX1, which must not be a delay packet. That
+packet and everything younger is discarded and re-executed after return. Entry
+saves the return address (the discarded packet) in IRP or NRP, moves GIE to PGIE
+(irq) or NPGIE (NMI) and clears GIE, sets NMI active for an NMI, and pulses
+``irq_ack_o``. RETI restores GIE from PGIE, RETN restores GIE from NPGIE and
+clears NMI active.
+
+An exception discards the faulting packet, which commits nothing, saves its
+address in EPC, its cause in ECAUSE and its data address in EADDR, moves GIE to
+EPGIE and clears GIE, sets exception active, and jumps to entry 17. If the
+faulting packet is a delay packet of a taken branch, EBT receives the branch
+target and EBD the number of delay packets still owed, counting the faulting
+one. RETE restores GIE from EPGIE, clears exception active, and, if EBD is
+non-zero, re-arms the branch so that it lands after EBD more packets. An
+exception while exception active is set is a double fault: the core halts with
+``exc_cause_o`` showing cause 15.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Name
+     - Raised by
+   * - 1
+     - illegal packet
+     - undefined encoding, class overflow, chain too long, illegal ``.new``, branch, return or SYNC in a delay packet, scalar load or store in the third delay packet, bad control register access
+   * - 2
+     - write collision
+     - two passing writes to one register in a packet
+   * - 3
+     - misaligned access
+     - scalar load or store not aligned to its size
+   * - 4
+     - bus error
+     - SLVERR or DECERR on the AXI master
+   * - 5
+     - loop overflow
+     - the 33rd packet captured into the loop buffer
+   * - 15
+     - double fault
+     - an exception with exception active set (halts)
+
+Handler save and restore
+------------------------
+
+A handler saves only what it uses. The sequence for full vector state, using
+``r1`` as a pointer into a save area in the DTCM:
+
+#. SYNC with every vector register in the mask and ``m`` set, so that every
+   pending vector result and memory access has landed.
+#. For each vector register: VST to the save area.
+#. For each lane predicate: VLPMOV into a free vector register, then VST.
+#. For each accumulator: three VACCR out ops (slices 0 to 2), each followed by
+   a VST of the vector register four packets later.
+#. MVC out of the loop registers and PRED, ST to the save area.
+
+Restore runs the same steps in reverse with VLD, VLPMOV (dir 1) and VACCR
+(dir 1), then a SYNC with ``m`` before the return so that the program never
+sees a half-restored state.
