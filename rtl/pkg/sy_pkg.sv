@@ -545,11 +545,14 @@ package sy_pkg;
   } dma_req_t;
 
   // COMMON HELPERS
+  // The candidate mask is for the producer of a .new guard, not for the guard value itself.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic guard_pass(input guard_t g, input logic [NUM_PREDS-1:0] preds,
                                       input logic [NUM_PREDS-1:0] preds_new);
     logic value;
     value = g.is_new ? preds_new[g.idx] : preds[g.idx];
     return !g.en || (value ^ g.neg);
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage
