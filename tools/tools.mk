@@ -1,0 +1,13 @@
+GATESYN ?= gatesyn
+POPPY ?= poppy
+
+# SIMULATOR
+# dv/run_tests.py appends the file lists, -G overrides, testbench, --top and --seed.
+SIM := $(POPPY) sim
+SIM_FLAGS := --timescale 1ns/1ps
+
+# ELABORATION BY SYNTHESIS
+# The macro models are read as trusted sources and kept as black boxes, so only
+# their pins take part in the driver and loop checks.
+ELAB_CMD = $(GATESYN) lint --top $(TOP) --rules chip --no-latches \
+           $(addprefix --ours ,$(MACRO_MODELS)) $(addprefix --blackbox ,$(MACROS))
