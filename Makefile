@@ -1,0 +1,46 @@
+RTL_DIR ?= rtl
+BUILD ?= small large mid
+SEED ?= 1 2 3
+TESTS ?=
+WORK_DIR ?= build
+PYTHON ?= python3
+VERILATOR ?= verilator
+SLANG ?= slang
+
+TOP := sy_dsp
+
+include rtl/builds.mk
+include tools/tools.mk
+
+RTL_LIST := -F $(RTL_DIR)/sy_dsp.f
+MODEL_LIST := -F $(RTL_DIR)/sim.f
+MACRO_MODELS := $(addprefix $(RTL_DIR)/,$(filter %.sv,$(file < $(RTL_DIR)/sim.f)))
+MACROS := $(filter-out sy_%,$(basename $(notdir $(MACRO_MODELS))))
+
+export SIM SIM_FLAGS $(addprefix PARAMS_,$(BUILDS))
+
+LINT_TARGETS := $(addprefix lint-,$(BUILDS))
+ELAB_TARGETS := $(addprefix elab-,$(BUILDS))
+
+.PHONY: lint elab test clean $(LINT_TARGETS) $(ELAB_TARGETS)
+
+# LINT
+lint: $(addprefix lint-,$(BUILD))
+
+$(LINT_TARGETS): lint-%:
+	$(VERILATOR) --lint-only -Wall --quiet --top-module $(TOP) $(PARAMS_$*) \
+	  $(RTL_DIR)/lint/verilator.vlt $(RTL_LIST) $(MODEL_LIST)
+	$(SLANG) --quiet --error-limit 0 -Werror --top $(TOP) $(PARAMS_$*) $(RTL_LIST) $(MODEL_LIST)
+
+# ELABORATION BY SYNTHESIS
+elab: $(addprefix elab-,$(BUILD))
+
+$(ELAB_TARGETS): elab-%:
+	$(ELAB_CMD) $(PARAMS_$*) $(RTL_LIST)
+
+# TESTS
+test:
+	$(PYTHON) dv/run_tests.py --rtl-dir $(RTL_DIR) --work-dir $(WORK_DIR)/test --builds "$(BUILD)" --seeds "$(SEED)" $(if $(TESTS),--tests "$(TESTS)")
+
+clean:
+	rm -rf $(WORK_DIR)
