@@ -31,7 +31,7 @@ Architectural state
      - 48 bits per 16-bit lane, ``VLEN/16`` lanes
      - not reset
    * - Control registers
-     - see `Control registers`_
+     - see the interface specification
      - see there
    * - PC
      - address of the next packet
@@ -579,60 +579,9 @@ address and a count. Rules:
 Control registers
 -----------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Number
-     - Name
-     - Contents
-     - Reset
-   * - 0
-     - CSR
-     - bit 0 GIE, 1 PGIE (irq), 2 NPGIE (NMI), 3 EPGIE (exception), 4 NMI active, 5 exception active
-     - 0
-   * - 1
-     - IER
-     - interrupt enables, bit n for irq n
-     - 0
-   * - 2
-     - IFR
-     - synchronized irq levels (read only)
-     - 0
-   * - 3
-     - ISTP
-     - vector table base, aligned to a fetch line
-     - 0
-   * - 4, 5, 6
-     - IRP, NRP, EPC
-     - return addresses of irq, NMI, exception
-     - 0
-   * - 7, 8
-     - ECAUSE, EADDR
-     - last exception cause, and the faulting data address (bus error, misaligned) or 0
-     - 0
-   * - 9, 10, 11
-     - LC0, LS0, LE0
-     - LOOP0 count, start, end packet address
-     - 0
-   * - 12, 13, 14
-     - LC1, LS1, LE1
-     - LOOP1 count, start, end packet address
-     - 0
-   * - 15
-     - PRED
-     - predicates in bits 7:0
-     - 0
-   * - 16, 17
-     - CYCLO, CYCHI
-     - 64-bit cycle counter (read only, CYCHI is latched when CYCLO is read)
-     - 0
-   * - 18, 19
-     - EBT, EBD
-     - branch pending at exception entry: target, and delay packets still owed in bits 1:0
-     - 0
-
-Writes to read-only registers and reads or writes of undefined numbers raise
-the illegal-packet exception.
+MVC reads and writes the control registers listed in the interface
+specification (section Control registers). Writes to read-only registers and
+reads or writes of undefined numbers raise the illegal-packet exception.
 
 Interrupts and exceptions
 -------------------------
@@ -702,3 +651,97 @@ A handler saves only what it uses. The sequence for full vector state, using
 Restore runs the same steps in reverse with VLD, VLPMOV (dir 1) and VACCR
 (dir 1), then a SYNC with ``m`` before the return so that the program never
 sees a half-restored state.
+
+FIR schedules
+-------------
+
+The reference kernel is a 64-tap real int16 FIR over 2,048 outputs,
+``y[n] = sat16(round((sum over k of h[k]*x[n+k]) >> 15))`` with the sum in the
+48-bit accumulator and half-up rounding, hand modulo-scheduled on each build.
+Both schedules keep the MAC slot busy in every kernel packet but the one or two
+packets per output vector that move the sum out, and both hardware loops end on
+the same packet, so back-edges cost nothing.
+
+Small build (8 lanes, 8 banks of 32 bits)
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Sixteen vector registers cannot hold 64 taps and the inputs, so the taps are
+streamed. An output vector ``i`` (samples ``8i`` to ``8i+7``) takes 64 MACs in
+an inner loop of 4 iterations of 16 packets, one tap per packet. Iteration
+``j`` handles taps ``16j`` to ``16j+15``. With ``X[m] = x[8m .. 8m+7]``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Holds in iteration ``j``
+   * - ``v0``, ``v1`` (T0, T1)
+     - taps ``16j .. 16j+7`` and ``16j+8 .. 16j+15``
+   * - ``v2``, ``v3`` (XA, XB)
+     - ``X[i+2j]``, ``X[i+2j+1]`` for taps ``16j .. 16j+7``
+   * - ``v4``, ``v5`` (XC, XD)
+     - ``X[i+2j+1]``, ``X[i+2j+2]`` for taps ``16j+8 .. 16j+15``
+   * - ``v6``, ``v7`` (W0, W1)
+     - windows from VWIN, alternating
+   * - ``v8`` (O)
+     - the output vector from VMOVA
+   * - ``r1`` to ``r8``
+     - lane numbers 0 to 7 for VMACB
+   * - ``r9`` to ``r16``
+     - byte shifts 0, 2, ..., 14 for VWIN
+
+Packet ``p`` of the body issues ``VMACB a0, W[p mod 2], T[p div 8], lane p mod
+8`` and ``VWIN W[p mod 2]`` for the tap two packets ahead, from (XA, XB) or
+(XC, XD). The windows for taps 0 and 1 of the next iteration come from the next
+iteration's XA and XB, which are loaded between their last read (packet 5) and
+packet 10. XC and XD for the next iteration are loaded in packets 14 and 15 or
+0 to 2, T0 in packets 8 to 12 and T1 in packets 0 to 4. Each iteration makes 6
+aligned 16-byte loads, two per packet at most, and the two loads of one packet
+use opposite halves of the banks, so they never meet each other.
+
+The outer loop (count 256) adds one packet per output vector before the inner
+loop. It sets up LOOP0, moves the finished sum out with VMOVA (shift 15,
+half-up rounding, saturation, clear), and stores the output vector moved out
+one outer iteration earlier. That is 65 packets per output vector, so the
+MAC slot is busy in 64 of 65 kernel packets (98.5%) without contention.
+
+Against the DMA, the kernel's loads occupy 24 bank-cycles per 16 packets and a
+DMA stream of one beat every 2 cycles occupies 4 bank-cycles per 2 cycles. A
+vector load that meets the DMA on a bank loses at most one cycle per round
+robin turn. With half the loads meeting a DMA beat and the DMA winning half of
+those turns, the expected loss is about 6 cycles per output vector, which keeps
+the MAC slot busy in about 90% of cycles against a target of 85%.
+
+Large build (64 lanes, 16 banks of 128 bits)
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+One register holds all 64 taps. An output vector ``i`` (64 samples) needs
+``X[i]`` and ``X[i+1]`` with ``X[m] = x[64m .. 64m+63]``. The outer body is
+unrolled twice so that the input pair of the next output vector loads into the
+other register pair while the current one is still read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Holds
+   * - ``v0`` (T)
+     - taps 0 to 63, loaded once
+   * - ``v1``, ``v2`` and ``v6``, ``v7``
+     - input pairs for even and odd output vectors
+   * - ``v3``, ``v4`` (W0, W1)
+     - windows, alternating
+   * - ``v5`` (O)
+     - the output vector
+   * - ``r1``, ``r2``
+     - lane number for VMACB and byte shift for VWIN, advanced by ADDI in every packet
+
+Each half of the outer body has two packets before an inner loop of 16
+iterations of 4 packets. The two packets issue the VWINs for taps 0 and 1,
+move the previous sum out (VMOVA with clear) and store the output vector of the
+half before, reset ``r1`` and ``r2``, and set up LOOP0. Inner packet ``p``
+issues ``VMACB a0, W[p mod 2], T, r1`` and the VWIN for tap ``p+2``. The two
+VWINs of the last inner iteration compute unused windows, which the next half
+overwrites. That is 66 packets per output vector, so the MAC slot is busy in
+97% of kernel packets. The kernel loads 256 bytes per output vector, so the DMA
+meets it in at most two packets in 66.

@@ -1,0 +1,364 @@
+Interface
+=========
+
+``sy_dsp`` has one clock, one reset, a 128-bit AXI4 slave for the SoC DMA, a
+64-bit AXI4 master for uncached scalar accesses, and a handful of control and
+status pins. Everything is synchronous to ``clk_i``. This document gives what
+is seen at the ports and in the control registers. The instruction set is in
+the ISA document.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Small
+     - Large
+     - Range
+   * - ``ISSUE_W``
+     - 4
+     - 8
+     - 4 or 8
+   * - ``VLEN``
+     - 128
+     - 1024
+     - power of two, 128 to 1024
+   * - ``N_SALU``
+     - 1
+     - 2
+     - 1 or 2
+   * - ``VQ_DEPTH``
+     - 8
+     - 16
+     - 8 to 16
+   * - ``ITCM_BYTES``
+     - 32768
+     - 65536
+     - power of two, 32 KiB to 64 KiB
+   * - ``DTCM_BYTES``
+     - 65536
+     - 262144
+     - power of two, 64 KiB to 256 KiB
+   * - ``DTCM_BANKS``
+     - 8
+     - 16
+     - 8 or 16
+   * - ``DTCM_BANK_W``
+     - 32
+     - 128
+     - 32, 64 or 128, at most ``VLEN``
+
+Only the small and large builds ship. CI also builds a mid-span configuration
+(``ISSUE_W`` 8, ``VLEN`` 512, ``N_SALU`` 2, ``VQ_DEPTH`` 16, 64 KiB ITCM, 128
+KiB DTCM in 16 banks of 64 bits).
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk_i``
+     - in
+     - 1
+     - core clock, 425 MHz
+   * - ``rst_ni``
+     - in
+     - 1
+     - asynchronous active-low reset
+   * - ``boot_addr_i``
+     - in
+     - 32
+     - ITCM byte address of the first packet after reset, 4-byte aligned; sampled while reset ends
+   * - ``run_i``
+     - in
+     - 1
+     - high to run, low to request a halt
+   * - ``step_i``
+     - in
+     - 1
+     - one-cycle pulse while halted runs one packet
+   * - ``irq_i``
+     - in
+     - 16
+     - level-sensitive interrupt requests, synchronized inside
+   * - ``nmi_i``
+     - in
+     - 1
+     - level-sensitive non-maskable interrupt, synchronized inside
+   * - ``irq_ack_o``
+     - out
+     - 1
+     - one-cycle pulse when an interrupt is taken
+   * - ``irq_ack_id_o``
+     - out
+     - 5
+     - id of the interrupt taken: irq number 0 to 15, or 16 for the NMI; valid with ``irq_ack_o``
+   * - ``halted_o``
+     - out
+     - 1
+     - the core is halted and quiescent
+   * - ``exc_valid_o``
+     - out
+     - 1
+     - one-cycle pulse when an exception is taken
+   * - ``exc_cause_o``
+     - out
+     - 4
+     - cause of that exception, held until the next one; 15 after a double fault
+   * - ``s_axi_req_i``, ``s_axi_rsp_o``
+     - slave
+     - 128-bit data, 6-bit ids
+     - AXI4 slave for the DMA (``sy_axi_pkg`` channel structs)
+   * - ``m_axi_req_o``, ``m_axi_rsp_i``
+     - master
+     - 64-bit data, 4-bit ids
+     - AXI4 master for uncached scalar loads and stores
+
+Reset
+-----
+
+``rst_ni`` asserts asynchronously. Its deassertion passes a two-stage reset
+synchronizer, so the core leaves reset at the second rising edge of ``clk_i``
+after ``rst_ni`` rises. While in reset no AXI channel accepts a transfer
+(``aw_ready``, ``w_ready``, ``ar_ready`` low, no ``b_valid``, ``r_valid``,
+``aw_valid``, ``w_valid`` or ``ar_valid``), ``halted_o`` is low and the pulse
+outputs are low. The AXI slave is ready in the first cycle after reset ends.
+
+Reset clears the scalar registers, predicates, control registers and all
+control state, and discards everything in flight. Vector registers, lane
+predicates, accumulators and the TCM contents are not reset.
+
+The core has one reset domain, and both AXI peers must be reset together with
+it, or ``rst_ni`` may be asserted only while both ports are idle (no burst or
+access outstanding). A response that belongs to a transfer from before the
+reset would otherwise be taken for a new one. The master asserts that no R or
+B beat arrives without an outstanding request.
+
+Run, halt and step
+------------------
+
+Out of reset the core starts at ``boot_addr_i`` if ``run_i`` is high, and
+otherwise waits halted with that address as its PC. ``run_i`` low requests a
+halt at the next packet boundary where an interrupt could be taken. The packet
+in EX1 is discarded and becomes the PC, and ``halted_o`` rises once the scalar
+pipe is quiescent, the vector queue is empty and the vector pipes are idle.
+``run_i`` high again resumes at the PC. A ``step_i`` pulse while halted runs one
+packet, or a branch packet with its three delay packets, and halts again.
+
+Interrupts
+----------
+
+``irq_i`` and ``nmi_i`` pass a two-stage synchronizer. An irq is pending while
+its level is high and its IER bit is set, and is taken when GIE is set. The NMI
+is taken whenever the NMI-active bit is clear. Priority is NMI, then irq 0 to
+15. An interrupt is taken at the boundary before the packet in EX1 when that
+packet is not a delay packet of a branch and has no AXI access in flight.
+``irq_ack_o`` pulses in the cycle of the take. The handler's first packet is at
+``ISTP + entry * ISSUE_W * 4``, with entry 0 for the NMI and entry ``n+1`` for
+irq ``n``. A source must hold its level until the handler has cleared it at
+the device, because the core keeps no latch of it.
+
+Interrupt entry takes at most 16 cycles from the pin to the handler's first
+packet in EX1, with no AXI master access outstanding.
+
+Exceptions
+----------
+
+An exception pulses ``exc_valid_o`` with ``exc_cause_o`` in the cycle it is
+taken, discards the faulting packet, and jumps to entry 17 of the vector
+table. The causes are listed in the ISA document. A double fault halts the core
+with ``exc_cause_o`` at 15 and ``halted_o`` high.
+
+Control registers
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Number
+     - Name
+     - Access
+     - Contents
+     - Reset
+   * - 0
+     - CSR
+     - RW
+     - bit 0 GIE, 1 PGIE (irq), 2 NPGIE (NMI), 3 EPGIE (exception), 4 NMI active, 5 exception active; other bits read 0
+     - 0
+   * - 1
+     - IER
+     - RW
+     - interrupt enables, bit ``n`` for irq ``n``
+     - 0
+   * - 2
+     - IFR
+     - R
+     - synchronized irq levels
+     - 0
+   * - 3
+     - ISTP
+     - RW
+     - vector table base, bits below the fetch-line size read 0
+     - 0
+   * - 4
+     - IRP
+     - RW
+     - irq return address
+     - 0
+   * - 5
+     - NRP
+     - RW
+     - NMI return address
+     - 0
+   * - 6
+     - EPC
+     - RW
+     - exception return address (the faulting packet)
+     - 0
+   * - 7
+     - ECAUSE
+     - RW
+     - cause of the last exception
+     - 0
+   * - 8
+     - EADDR
+     - RW
+     - data address of the last misaligned access or bus error, else 0
+     - 0
+   * - 9, 10, 11
+     - LC0, LS0, LE0
+     - RW
+     - LOOP0 count, start address, end packet address
+     - 0
+   * - 12, 13, 14
+     - LC1, LS1, LE1
+     - RW
+     - LOOP1 count, start address, end packet address
+     - 0
+   * - 15
+     - PRED
+     - RW
+     - predicates ``p0`` to ``p7`` in bits 7:0
+     - 0
+   * - 16
+     - CYCLO
+     - R
+     - cycle counter bits 31:0; a read latches bits 63:32 into CYCHI
+     - 0
+   * - 17
+     - CYCHI
+     - R
+     - cycle counter bits 63:32 as latched by the last CYCLO read
+     - 0
+   * - 18
+     - EBT
+     - RW
+     - target of a branch pending at exception entry
+     - 0
+   * - 19
+     - EBD
+     - RW
+     - delay packets still owed to that branch, in bits 1:0
+     - 0
+
+Other numbers are undefined. Accessing them, or writing IFR, CYCLO or CYCHI,
+raises the illegal-packet exception.
+
+AXI slave (DMA port)
+--------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address range
+     - Target
+   * - ``0x0000_0000`` to ``DTCM_BYTES - 1``
+     - DTCM
+   * - ``0x0010_0000`` to ``0x0010_0000 + ITCM_BYTES - 1``
+     - ITCM
+   * - anything else
+     - DECERR
+
+The slave is a full AXI4 slave with INCR, WRAP and FIXED bursts of up to 256
+beats, narrow transfers, write strobes and 6-bit ids. Reads and writes run in
+parallel, each at up to one beat per cycle. Responses return in request order
+on each channel, whatever their ids. Exclusive accesses are not supported and
+complete as normal accesses with OKAY. A burst that leaves its window gets
+DECERR for the beats outside it; their write data is dropped and their read
+data is zero. Protection and cache attributes are ignored.
+
+The DMA asks for a DTCM bank only when it can take the data, so backpressure on
+R never holds a bank. On a bank that the core also wants, the DMA is granted
+within 4 cycles.
+
+AXI master (scalar port)
+------------------------
+
+A scalar load or store whose address is not below ``DTCM_BYTES`` goes to the
+master as a single beat. One access is outstanding at a time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``id``
+     - 0
+   * - ``len``
+     - 0 (one beat)
+   * - ``size``
+     - the access size (1, 2 or 4 bytes)
+   * - ``burst``
+     - INCR
+   * - ``lock``
+     - 0
+   * - ``cache``
+     - ``0000`` (device, non-bufferable)
+   * - ``prot``
+     - ``000``
+   * - ``addr``
+     - the byte address of the access
+   * - ``wdata``, ``wstrb``
+     - the store data in the byte lanes of the 64-bit bus selected by ``addr[2:0]``
+
+The request goes out only in the cycle in which its packet could otherwise
+commit, and from then on the packet cannot be pre-empted: it commits when R or
+B returns OKAY or EXOKAY, or raises the bus-error exception on SLVERR or
+DECERR, with the address in EADDR. A peripheral therefore sees each access
+exactly once.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - DMA and core to the same DTCM bytes
+     - order free; each access is atomic per bank word
+   * - DMA and core on one DTCM bank
+     - the scalar side beats the vector side, and core and DMA alternate; the DMA waits at most 4 cycles and a scalar access at most 3
+   * - scalar and vector accesses to overlapping bytes with no SYNC with ``m`` between them
+     - order free (the reference model flags the program)
+   * - two stores of one packet to overlapping bytes
+     - order free (flagged)
+   * - a load and a store of one packet to overlapping bytes
+     - the load sees memory as before the packet
+   * - slave read and write channels to the same address
+     - order free; a read that starts after the write response sees the write
+   * - DMA write to an ITCM line already in the fetch buffer
+     - the fetch buffer keeps the old line until it refetches; the write invalidates the loop buffer
+   * - DMA and fetch on one ITCM bank
+     - they alternate; the DMA waits a bounded number of cycles
+   * - interrupt and exception in the same cycle
+     - the exception is taken; the interrupt stays pending
+   * - NMI and irq in the same cycle
+     - the NMI is taken
