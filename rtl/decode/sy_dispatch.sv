@@ -1,0 +1,306 @@
+// DC stage: packet decode, class crossbar, legality, .new candidates, collision matrix and the EX1 register.
+`include "sy_assert.svh"
+
+module sy_dispatch
+  import sy_pkg::*;
+#(
+    parameter int unsigned ISSUE_W = 4,
+    parameter int unsigned N_SALU  = 1
+) (
+    input  logic       clk_i,
+    input  logic       rst_ni,
+    input  fetch_pkt_t pkt_i,
+    output logic       pkt_ready_o,
+    input  fetch_pkt_t vec_pkt_i,    // handler entry packet from the side buffer
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the flush and handler entry flags concern the EX1 register.
+    input  redirect_t  redirect_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic       ex_stall_i,
+    output dec_pkt_t   ex_pkt_o
+);
+
+  localparam int unsigned N_SRC = 2;  // program order packet and handler entry packet
+  localparam int unsigned RANK_W = $clog2(MAX_ISSUE_W + 1);
+
+  // Writers of one packet, indexed by wsrc_e
+  typedef struct packed {
+    logic                 sreg_we;
+    logic [SREG_AW-1:0]   sreg;
+    logic [NUM_PREDS-1:0] preds;
+    logic                 vreg_we;
+    logic [VREG_AW-1:0]   vreg;
+  } writer_t;
+
+  // Ops of one class ahead of a slot
+  function automatic logic [RANK_W-1:0] rank_of(input logic [ISSUE_W-1:0] flags, input int slot);
+    logic [RANK_W-1:0] count;
+    count = '0;
+    for (int k = 0; k < ISSUE_W; k++) begin
+      if (k < slot) count = count + RANK_W'(flags[k]);
+    end
+    return count;
+  endfunction
+
+  function automatic logic [RANK_W-1:0] count_of(input logic [ISSUE_W-1:0] flags);
+    return rank_of(flags, ISSUE_W);
+  endfunction
+
+  // Illegal .new: no candidate, or a candidate with a .new guard of its own
+  function automatic logic new_bad(input logic is_new, input logic [MAX_SALU-1:0] cand,
+                                   input logic [MAX_SALU-1:0] cand_gnew);
+    return is_new && (cand == '0 || (cand & cand_gnew) != '0);
+  endfunction
+
+  function automatic logic [NUM_PREDS-1:0] pred_bit(input logic [PRED_AW-1:0] idx);
+    return NUM_PREDS'(1) << idx;
+  endfunction
+
+  fetch_pkt_t src_pkt[N_SRC];
+  dec_pkt_t   dec_pkt[N_SRC];
+
+  assign src_pkt[0] = pkt_i;
+  assign src_pkt[1] = vec_pkt_i;
+
+  // PACKET DECODE
+  // The handler entry packet has its own decoders because it is selected by
+  // the redirect, which is settled late in the cycle.
+  for (genvar s = 0; s < N_SRC; s++) begin : g_src
+    fetch_pkt_t                pkt;
+    logic       [ ISSUE_W-1:0] is_salu;
+    logic       [ ISSUE_W-1:0] is_ctl;
+    logic       [ ISSUE_W-1:0] is_sls;
+    logic       [ ISSUE_W-1:0] is_valu;
+    logic       [ ISSUE_W-1:0] is_vmac;
+    logic       [ ISSUE_W-1:0] is_vls;
+    logic       [ ISSUE_W-1:0] undef;
+    logic       [ ISSUE_W-1:0] branch;
+    logic       [ ISSUE_W-1:0] sync;
+    logic       [ ISSUE_W-1:0] mem;
+    salu_op_t                  slot_salu     [ISSUE_W];
+    ctl_op_t                   slot_ctl      [ISSUE_W];
+    sls_op_t                   slot_sls      [ISSUE_W];
+    vop_t                      slot_vop      [ISSUE_W];
+
+    salu_op_t   [MAX_SALU-1:0] salu;
+    ctl_op_t                   ctl;
+    sls_op_t                   sls;
+    vop_t                      valu;
+    vop_t                      vmac;
+    vop_t       [   N_VLS-1:0] vls;
+    logic                      overflow;
+    logic                      placement_bad;
+    logic                      new_illegal;
+    logic                      illegal;
+    logic       [MAX_SALU-1:0] salu_gnew;
+    writer_t    [  N_WSRC-1:0] writer;
+    coll_t                     coll;
+
+    assign pkt = src_pkt[s];
+
+    for (genvar i = 0; i < ISSUE_W; i++) begin : g_slot
+      sy_decode u_decode (
+          .valid_i  (pkt.valid && pkt.op_valid[i]),
+          .op_i     (pkt.ops[i]),
+          .pc_i     (pkt.pc),
+          .is_salu_o(is_salu[i]),
+          .is_ctl_o (is_ctl[i]),
+          .is_sls_o (is_sls[i]),
+          .is_valu_o(is_valu[i]),
+          .is_vmac_o(is_vmac[i]),
+          .is_vls_o (is_vls[i]),
+          .undef_o  (undef[i]),
+          .branch_o (branch[i]),
+          .sync_o   (sync[i]),
+          .mem_o    (mem[i]),
+          .salu_o   (slot_salu[i]),
+          .ctl_o    (slot_ctl[i]),
+          .sls_o    (slot_sls[i]),
+          .vop_o    (slot_vop[i])
+      );
+    end
+
+    // CLASS CROSSBAR
+    // Slot selects are one-hot per unit, so the routing is an AND-OR tree.
+    always_comb begin
+      salu = '0;
+      ctl  = '0;
+      sls  = '0;
+      valu = '0;
+      vmac = '0;
+      vls  = '0;
+      for (int i = 0; i < ISSUE_W; i++) begin
+        for (int u = 0; u < N_SALU; u++) begin
+          if (is_salu[i] && rank_of(is_salu, i) == RANK_W'(u)) begin
+            salu[u] = salu_op_t'(salu[u] | slot_salu[i]);
+          end
+        end
+        for (int u = 0; u < N_VLS; u++) begin
+          if (is_vls[i] && rank_of(is_vls, i) == RANK_W'(u)) begin
+            vls[u] = vop_t'(vls[u] | slot_vop[i]);
+          end
+        end
+        if (is_ctl[i] && rank_of(is_ctl, i) == '0) ctl = ctl_op_t'(ctl | slot_ctl[i]);
+        if (is_sls[i] && rank_of(is_sls, i) == '0) sls = sls_op_t'(sls | slot_sls[i]);
+        if (is_valu[i] && rank_of(is_valu, i) == '0) valu = vop_t'(valu | slot_vop[i]);
+        if (is_vmac[i] && rank_of(is_vmac, i) == '0) vmac = vop_t'(vmac | slot_vop[i]);
+      end
+
+      // .new candidates
+      for (int k = 0; k < MAX_SALU; k++) begin
+        salu_gnew[k] = salu[k].guard.is_new;
+      end
+      for (int u = 0; u < MAX_SALU; u++) begin
+        for (int k = 0; k < MAX_SALU; k++) begin
+          salu[u].guard.cand[k] = salu[k].wr_pred && salu[k].pd == salu[u].guard.idx;
+        end
+      end
+      for (int k = 0; k < MAX_SALU; k++) begin
+        ctl.guard.cand[k]  = salu[k].wr_pred && salu[k].pd == ctl.guard.idx;
+        ctl.ra_cand[k]     = salu[k].wr_reg && salu[k].rd == ctl.ra;
+        sls.guard.cand[k]  = salu[k].wr_pred && salu[k].pd == sls.guard.idx;
+        sls.rs_cand[k]     = salu[k].wr_reg && salu[k].rd == sls.rs;
+        valu.guard.cand[k] = salu[k].wr_pred && salu[k].pd == valu.guard.idx;
+        valu.s0_cand[k]    = salu[k].wr_reg && salu[k].rd == valu.s0_reg;
+        vmac.guard.cand[k] = salu[k].wr_pred && salu[k].pd == vmac.guard.idx;
+        vmac.s0_cand[k]    = salu[k].wr_reg && salu[k].rd == vmac.s0_reg;
+        for (int u = 0; u < N_VLS; u++) begin
+          vls[u].guard.cand[k] = salu[k].wr_pred && salu[k].pd == vls[u].guard.idx;
+          vls[u].s0_cand[k]    = salu[k].wr_reg && salu[k].rd == vls[u].s0_reg;
+        end
+      end
+    end
+
+    // LEGALITY
+    always_comb begin
+      overflow = count_of(is_salu) > RANK_W'(N_SALU) || count_of(is_ctl) > RANK_W'(1) ||
+          count_of(is_sls) > RANK_W'(1) || count_of(is_valu) > RANK_W'(1) ||
+          count_of(is_vmac) > RANK_W'(1) || count_of(is_vls) > RANK_W'(N_VLS);
+
+      placement_bad = (pkt.dly != '0 && (branch != '0 || sync != '0)) ||
+                      (pkt.dly == 2'd3 && mem != '0);
+
+      new_illegal = 1'b0;
+      for (int u = 0; u < MAX_SALU; u++) begin
+        new_illegal |= new_bad(salu[u].guard.is_new, salu[u].guard.cand, salu_gnew);
+      end
+      new_illegal |= new_bad(ctl.guard.is_new, ctl.guard.cand, salu_gnew);
+      new_illegal |= new_bad(ctl.ra_new, ctl.ra_cand, salu_gnew);
+      new_illegal |= new_bad(sls.guard.is_new, sls.guard.cand, salu_gnew);
+      new_illegal |= new_bad(sls.rs_new, sls.rs_cand, salu_gnew);
+      new_illegal |= new_bad(valu.guard.is_new, valu.guard.cand, salu_gnew);
+      new_illegal |= new_bad(valu.s0_new, valu.s0_cand, salu_gnew);
+      new_illegal |= new_bad(vmac.guard.is_new, vmac.guard.cand, salu_gnew);
+      new_illegal |= new_bad(vmac.s0_new, vmac.s0_cand, salu_gnew);
+      for (int u = 0; u < N_VLS; u++) begin
+        new_illegal |= new_bad(vls[u].guard.is_new, vls[u].guard.cand, salu_gnew);
+        new_illegal |= new_bad(vls[u].s0_new, vls[u].s0_cand, salu_gnew);
+      end
+
+      illegal = undef != '0 || overflow || placement_bad || new_illegal;
+    end
+
+    // WRITE COLLISIONS
+    always_comb begin
+      writer = '0;
+      for (int k = 0; k < MAX_SALU; k++) begin
+        writer[int'(WS_SALU0)+k].sreg_we = salu[k].wr_reg;
+        writer[int'(WS_SALU0)+k].sreg    = salu[k].rd;
+        writer[int'(WS_SALU0)+k].preds   = salu[k].wr_pred ? pred_bit(salu[k].pd) : '0;
+      end
+
+      writer[WS_CTL].sreg_we = ctl.valid && ctl.fn == CF_MVC_FROM;
+      writer[WS_CTL].sreg = ctl.rd;
+      writer[WS_CTL].preds = {NUM_PREDS{ctl.valid && ctl.fn == CF_MVC_TO && ctl.creg == CR_PRED}};
+
+      writer[WS_SLD].sreg_we = sls.valid && sls.fn != SL_ST;
+      writer[WS_SLD].sreg = sls.rd;
+      writer[WS_SINC].sreg_we = sls.valid && sls.postinc;
+      writer[WS_SINC].sreg = sls.ra;
+
+      for (int u = 0; u < N_VLS; u++) begin
+        writer[int'(WS_VINC0)+u].sreg_we = vls[u].valid && vls[u].postinc;
+        writer[int'(WS_VINC0)+u].sreg    = vls[u].s0_reg;
+        writer[int'(WS_VLD0)+u].vreg_we  = vls[u].wr_v;
+        writer[int'(WS_VLD0)+u].vreg     = vls[u].vd;
+      end
+
+      writer[WS_VALU].vreg_we = valu.wr_v;
+      writer[WS_VALU].vreg    = valu.vd;
+      writer[WS_VMAC].vreg_we = vmac.wr_v;
+      writer[WS_VMAC].vreg    = vmac.vd;
+
+      coll = '0;
+      for (int i = 0; i < N_WSRC; i++) begin
+        for (int j = i + 1; j < N_WSRC; j++) begin
+          coll[i][j] = (writer[i].sreg_we && writer[j].sreg_we && writer[i].sreg == writer[j].sreg) ||
+                       (writer[i].preds & writer[j].preds) != '0 ||
+                       (writer[i].vreg_we && writer[j].vreg_we && writer[i].vreg == writer[j].vreg);
+        end
+      end
+    end
+
+    // DECODED PACKET
+    // An illegal packet leaves every op invalid, so no unit acts on it.
+    always_comb begin
+      dec_pkt[s]         = '0;
+      dec_pkt[s].valid   = pkt.valid;
+      dec_pkt[s].pc      = pkt.pc;
+      dec_pkt[s].next_pc = pkt.next_pc;
+      dec_pkt[s].seq     = pkt.seq;
+      dec_pkt[s].dly     = pkt.dly;
+      dec_pkt[s].loop    = pkt.loop;
+      dec_pkt[s].exc     = pkt.valid && (pkt.exc || illegal);
+      dec_pkt[s].cause   = pkt.exc ? pkt.cause : EXC_ILLEGAL;
+      dec_pkt[s].salu    = salu;
+      dec_pkt[s].ctl     = ctl;
+      dec_pkt[s].sls     = sls;
+      dec_pkt[s].valu    = valu;
+      dec_pkt[s].vmac    = vmac;
+      dec_pkt[s].vls     = vls;
+      dec_pkt[s].coll    = coll;
+      if (dec_pkt[s].exc) begin
+        for (int u = 0; u < MAX_SALU; u++) dec_pkt[s].salu[u].valid = 1'b0;
+        for (int u = 0; u < N_VLS; u++) dec_pkt[s].vls[u].valid = 1'b0;
+        dec_pkt[s].ctl.valid  = 1'b0;
+        dec_pkt[s].sls.valid  = 1'b0;
+        dec_pkt[s].valu.valid = 1'b0;
+        dec_pkt[s].vmac.valid = 1'b0;
+        dec_pkt[s].coll       = '0;
+      end
+    end
+  end
+
+  // EX1 REGISTER
+  dec_pkt_t ex_pkt_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ex_pkt_q <= '0;
+    end else if (redirect_i.valid) begin
+      ex_pkt_q <= redirect_i.vec ? dec_pkt[1] : '0;
+    end else if (!ex_stall_i) begin
+      ex_pkt_q <= dec_pkt[0];
+    end
+  end
+
+  assign ex_pkt_o    = ex_pkt_q;
+  assign pkt_ready_o = !ex_stall_i || !ex_pkt_q.valid;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  localparam logic [MAX_ISSUE_W-1:0] SlotMask = MAX_ISSUE_W'((64'd1 << ISSUE_W) - 1);
+
+  // verilator lint_off SYNCASYNCNET
+  `SY_ASSERT_KNOWN(ex_valid_known, ex_pkt_q.valid)
+  `SY_ASSERT_KNOWN(pkt_valid_known, pkt_i.valid)
+  `SY_ASSERT(op_valid_contiguous,
+             pkt_i.valid && !pkt_i.exc |-> (pkt_i.op_valid & (pkt_i.op_valid + 1'b1)) == '0)
+  `SY_ASSERT(op_valid_in_width, pkt_i.valid && !pkt_i.exc |-> (pkt_i.op_valid & ~SlotMask) == '0)
+  `SY_ASSERT(vec_pkt_present, redirect_i.valid && redirect_i.vec |-> vec_pkt_i.valid)
+  `SY_ASSERT(stall_only_with_packet, ex_stall_i |-> ex_pkt_q.valid)
+  `SY_ASSERT(stall_holds, ex_stall_i && !redirect_i.valid |=> $stable(ex_pkt_q))
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule
