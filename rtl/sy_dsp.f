@@ -26,6 +26,7 @@ vector/sy_vmac.sv
 vector/sy_vperm.sv
 vector/sy_vq.sv
 
+mem/sy_dma_fifo.sv
 mem/sy_dma_slave.sv
 mem/sy_dtcm.sv
 mem/sy_tcm_bank.sv
