@@ -160,7 +160,7 @@ its level is high and its IER bit is set, and is taken when GIE is set. The NMI
 is taken whenever the NMI-active bit is clear. Priority is NMI, then irq 0 to
 15. An interrupt is taken at the boundary before the packet in EX1 when that
 packet is not a delay packet of a branch and has no AXI access in flight.
-``irq_ack_o`` pulses in the cycle of the take. The handler's first packet is at
+``irq_ack_o`` pulses in the cycle after the take, from a register. The handler's first packet is at
 ``ISTP + entry * ISSUE_W * 4``, with entry 0 for the NMI and entry ``n+1`` for
 irq ``n``. A source must hold its level until the handler has cleared it at
 the device, because the core keeps no latch of it.
@@ -171,10 +171,12 @@ packet in EX1, with no AXI master access outstanding.
 Exceptions
 ----------
 
-An exception pulses ``exc_valid_o`` with ``exc_cause_o`` in the cycle it is
-taken, discards the faulting packet, and jumps to entry 17 of the vector
+An exception pulses ``exc_valid_o`` with ``exc_cause_o`` in the cycle after
+it is taken (both come from registers), discards the faulting packet, and jumps to entry 17 of the vector
 table. The causes are listed in the ISA document. A double fault halts the core
-with ``exc_cause_o`` at 15 and ``halted_o`` high.
+with ``exc_cause_o`` at 15 and ``halted_o`` high. It stays halted until
+``run_i`` goes low and high again, and it then resumes at the packet that
+faulted, with ECAUSE at 15.
 
 Control registers
 -----------------

@@ -348,6 +348,10 @@ With type complex int16 only ADD, SUB, NEG and CONJ are defined, each acting
 on both int16 lanes. Other codes and combinations are undefined, as are
 MIN, MAX, MINU, MAXU and AVG with ``s`` set.
 
+With type complex int16, VCMP and VCMPS compare int16 lanes, and a scalar
+operand of VARITHS or VCMPS holds the whole pair (real part in bits 15:0), as
+for VBCST.
+
 Shift kinds: 0 SLL (wrapping), 1 SLL saturating, 2 SRL, 3 SRA. Complex int16
 shifts as int16. Rounding applies to right shifts by ``n > 0``: 0 truncate
 (floor), 1 half up (add ``2^(n-1)`` then shift), 2 half to even, 3 half away
@@ -388,7 +392,7 @@ Permute ops (class 5)
      - ``lpd[18:16] lpa[15:13] lpb[12:10] fn[2:0]``
      - per bit, functions as PLOG
 
-In VSHUF the lane index is read from lane ``i`` of ``vb`` as an unsigned value
+VSHUF with type complex int16 moves int16 lanes. In VSHUF the lane index is read from lane ``i`` of ``vb`` as an unsigned value
 of the lane width. VWIN takes ``va`` as the low half of the concatenation, so a
 count of 0 gives ``va``.
 
