@@ -192,7 +192,7 @@ port depends on them.
    * - ``trc_pred_wr``
      - every predicate write port (``pred_wr_t``)
    * - ``trc_creg_wr``
-     - control register writes by MVC and by the loop logic
+     - control register writes by MVC
    * - ``trc_vreg_wr``, ``trc_lp_wr``, ``trc_acc_wr``
      - vector register, lane predicate and accumulator write ports
    * - ``trc_mem_wr``

@@ -202,8 +202,8 @@ SALU ops (classes 0 and 1)
      - ``rd = imm``
 
 MOVK and MVKH own bits 20:0, so their major field is only bit 21. Together they
-load any 32-bit constant in two packets, or in one when MOVK comes first and
-MVKH reads ``rd`` at packet start (MVKH keeps the old low half).
+load any 32-bit constant in two packets, MOVK first, because MVKH keeps the low
+half of ``rd``. Both in one packet would be a write collision.
 
 ALU functions: 0 ADD, 1 SUB (``ra - rb``), 2 AND, 3 OR, 4 XOR, 5 SLL, 6 SRL,
 7 SRA (shift counts use ``rb[4:0]``), 8 MIN, 9 MAX (signed), 10 MINU, 11 MAXU,
@@ -326,7 +326,7 @@ Element types ``t``: 0 int8, 1 int16, 2 int32, 3 complex int16.
    * - 3
      - VSHR ``vd, va, rs, t, kind, rnd``
      - ``vd[18:15] va[14:11] rs[10:6] t[5:4] kind[3:2] rnd[1:0]``
-     - per lane shift by ``rs`` (a count at or above the lane width gives the fully shifted value)
+     - per lane shift by ``rs``, unsigned
    * - 4
      - VCMP ``lpd, va, vb, t, cond``
      - ``lpd[18:16] va[14:11] vb[10:7] t[6:5] cond[2:0]``
@@ -341,7 +341,7 @@ Element types ``t``: 0 int8, 1 int16, 2 int32, 3 complex int16.
      - bitwise: 0 AND, 1 OR, 2 XOR, 3 ANDN (``va & ~vb``), 4 NOT (``~va``)
 
 VARITH functions: 0 ADD, 1 SUB, 2 MIN, 3 MAX, 4 ABS (``|va|``), 5 NEG
-(``-va``), 6 AVG (``(va + vb + 1) >> 1`` without overflow), 7 CONJ (complex
+(``-va``), 6 AVG (signed ``floor((va + vb + 1) / 2)`` without overflow), 7 CONJ (complex
 only: negate the imaginary lane), 8 MINU, 9 MAXU. With ``s`` set, ADD, SUB,
 ABS, NEG and CONJ saturate to the lane's signed range, otherwise they wrap.
 With type complex int16 only ADD, SUB, NEG and CONJ are defined, each acting
@@ -355,7 +355,10 @@ for VBCST.
 Shift kinds: 0 SLL (wrapping), 1 SLL saturating, 2 SRL, 3 SRA. Complex int16
 shifts as int16. Rounding applies to right shifts by ``n > 0``: 0 truncate
 (floor), 1 half up (add ``2^(n-1)`` then shift), 2 half to even, 3 half away
-from zero. For left shifts ``rnd`` must be 0.
+from zero. For left shifts ``rnd`` must be 0. A right shift by ``n`` gives
+``x / 2^n`` rounded by the mode for any ``n``, so a count at or above the lane
+width gives 0, or -1 for a negative lane with truncation. A left shift by the
+lane width or more gives 0, or the saturated value.
 
 Permute ops (class 5)
 ---------------------
@@ -518,9 +521,10 @@ Shadow rules
 The hardware does not check these rules. The reference model flags every
 violation, and the random generator never produces one.
 
-- No packet reads a register (scalar, predicate, vector, lane predicate,
-  accumulator through a move) inside the shadow of a pending write to it, that
-  is, after the producer and before the packet that first sees the result.
+- No packet reads a register (scalar, predicate, vector, lane predicate)
+  inside the shadow of a pending write to it, that is, after the producer and
+  before the packet that first sees the result. Accumulators have no shadow,
+  because every VMAC op reads and writes them in vector-packet order.
 - A write issued inside the shadow of a pending write to the same register
   lands strictly after it.
 - A scalar and a vector access to overlapping bytes with no SYNC (with ``m``)
@@ -571,11 +575,15 @@ address and a count. Rules:
   execution order. A MVC to a loop register must also come at least 3 packets
   before the end packet it affects.
 - When the end packet executes with count above 1, the count drops by one and
-  the next packet is the start packet, with no bubble. With count 1 the count
-  drops to 0 and execution falls through. When both loops end on one packet,
+  the next packet is the start packet, with no bubble. With count 1 or 0 the
+  count becomes 0 and execution falls through. A setup writes its count to LC
+  as given, so a count of 0 reads back as 0 and runs the body once. When both loops end on one packet,
   LOOP0 is handled first, and LOOP1 only when LOOP0 falls through.
-- Both bodies together must fit the 32-packet loop buffer. Capturing the 33rd
-  packet raises the loop-overflow exception on that packet.
+- Both bodies together must fit the 32-packet loop buffer. From a setup on,
+  every distinct packet executed at addresses from LS to LE of a loop with a
+  count above 0 is captured once. Capturing the 33rd raises the loop-overflow
+  exception on that packet. A setup, a MVC to LS or LE, and a loop falling
+  through release the captured packets of that loop.
 - A guarded setup whose guard fails changes nothing.
 - Loop state is architectural in the LC, LS and LE control registers. A
   handler that uses loops saves and restores them.
@@ -611,7 +619,14 @@ target and EBD the number of delay packets still owed, counting the faulting
 one. RETE restores GIE from EPGIE, clears exception active, and, if EBD is
 non-zero, re-arms the branch so that it lands after EBD more packets. An
 exception while exception active is set is a double fault: the core halts with
-``exc_cause_o`` showing cause 15.
+``exc_cause_o`` showing cause 15, ECAUSE 15, and the faulting packet as its PC.
+EBT and EBD are 0 after an exception outside the delay packets of a taken
+branch. A fault inside RETE's own delay packets replaces the re-arm that RETE
+carried.
+
+When one packet has several faults, the exception raised is the first of:
+illegal packet, write collision, misaligned access, loop overflow, bus error.
+The PC wraps modulo ``ITCM_BYTES``.
 
 .. list-table::
    :header-rows: 1

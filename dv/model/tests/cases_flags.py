@@ -1,0 +1,60 @@
+from dv.model import isa
+from dv.model.tests.common import program
+
+
+def _case(name, packets, flags, build='small'):
+    p = program(isa.BUILDS[build]['issue_w'])
+    for ops in packets:
+        p.emit(isa.packet(ops))
+    p.label('end')
+    p.emit(isa.packet([isa.nop()]))
+    return dict(name=f'flag_{name}', build=build, program=p, stop='end', flags=flags)
+
+
+def flag_cases():
+    return [
+        _case('scalar_shadow', [[isa.ld(2, 0, 0)], [isa.add(3, 2, 2)]],
+              ['r2 read inside the shadow']),
+        _case('scalar_after_shadow', [[isa.ld(2, 0, 0)], [isa.nop()], [isa.nop()],
+                                      [isa.add(3, 2, 2)]], []),
+        _case('write_lands_early', [[isa.ld(2, 0, 0)], [isa.movk(2, 1)]],
+              ['r2 write lands before an older pending write']),
+        _case('never_written_vector', [[isa.varith(1, 2, 2, 'i8', False, 'add')]],
+              ['v2 read before it was ever written']),
+        _case('vector_shadow', [[isa.vbcst(1, 0, 'i8')], [isa.vlogic(2, 1, 1, 'or')]],
+              ['v1 read inside the shadow']),
+        _case('vector_shadow_ignores_scalar_packets',
+              [[isa.vbcst(1, 0, 'i8')], [isa.nop()], [isa.nop()], [isa.vlogic(2, 1, 1, 'or')]],
+              ['v1 read inside the shadow']),
+        _case('vector_write_lands_early', [[isa.vld(1, 0)], [isa.vbcst(1, 0, 'i8')]],
+              ['v1 write lands before an older pending write']),
+        _case('vext_without_sync', [[isa.vbcst(1, 0, 'i8')], [isa.sync(0)], [isa.vext(2, 1, 0, 'b')]],
+              ['VEXT of v1 outside its SYNC window']),
+        _case('vext_after_sync', [[isa.vbcst(1, 0, 'i8')], [isa.sync(1 << 1)],
+                                  [isa.vext(2, 1, 0, 'b')]], []),
+        _case('vext_after_new_write', [[isa.vbcst(1, 0, 'i8')], [isa.sync(1 << 1)],
+                                       [isa.vbcst(1, 0, 'i16')], [isa.vext(2, 1, 0, 'b')]],
+              ['VEXT of v1 outside its SYNC window']),
+        _case('overlap_without_sync', [[isa.vbcst(1, 0, 'i8')], [isa.vbcst(2, 0, 'i8')],
+                                       [isa.vst(1, 0)], [isa.ld(2, 0, 1)]],
+              ['scalar load overlaps a vector store']),
+        _case('overlap_with_sync', [[isa.vbcst(1, 0, 'i8')], [isa.vbcst(2, 0, 'i8')],
+                                    [isa.vst(1, 0)],
+                                    [isa.sync(0, m=True)], [isa.ld(2, 0, 1)]], []),
+        _case('two_stores_one_packet', [[isa.vbcst(1, 0, 'i8')], [isa.vbcst(2, 0, 'i8')],
+                                        [isa.vst(1, 0), isa.vst(1, 0, 1)]],
+              ['two stores of the packet']),
+        _case('loop_end_too_close', [[isa.loopi(0, 2, 0, 2)], [isa.nop()], [isa.nop()]],
+              ['LOOP0 end packet fewer than 3 packets after its setup']),
+        _case('mvc_loop_register_too_close',
+              [[isa.loopi(0, 5, 0, 1)], [isa.movk(1, 2)], [isa.nop()], [isa.mvc_to('lc0', 1)],
+               [isa.nop()], [isa.nop()]],
+              ['MVC to a LOOP0 register fewer than 3 packets']),
+        _case('never_written_accumulator', [[isa.vbcst(1, 0, 'i16')], [isa.nop()],
+                                            [isa.vmova(2, 3)]],
+              ['a3 read before it was ever written']),
+    ]
+
+
+CASES = []
+GROUPS = [flag_cases]
