@@ -1,0 +1,105 @@
+#!/usr/bin/env python3
+import argparse
+import csv
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+
+
+def make(target, log, **variables):
+    command = ["make", "-C", str(ROOT), target] + [f"{name}={value}" for name, value in variables.items()]
+    with log.open("w") as stream:
+        stream.write(" ".join(command) + "\n")
+        stream.flush()
+        return subprocess.run(command, stdout=stream, stderr=subprocess.STDOUT).returncode == 0
+
+
+def apply(row, rtl_copy):
+    path = rtl_copy / Path(row["file"]).relative_to("rtl")
+    lines = path.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return False
+    text = lines[index]
+    indent = text[: len(text) - len(text.lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    path.write_text("".join(lines))
+    return True
+
+
+def run_mutant(row, args, baseline):
+    folder = args.work_dir / row["id"]
+    shutil.rmtree(folder, ignore_errors=True)
+    rtl_copy = folder / "rtl"
+    shutil.copytree(ROOT / "rtl", rtl_copy)
+    variables = {"RTL_DIR": rtl_copy, "BUILD": args.build, "SEED": args.seed, "WORK_DIR": folder / "work"}
+
+    if not apply(row, rtl_copy):
+        result = "line-gone"
+    elif not baseline[row["test"]]:
+        result = "no-baseline"
+    elif not make("elab", folder / "elab.log", **variables):
+        result = "build-error"
+    elif make("test", folder / "test.log", TESTS=row["test"], **variables):
+        result = "survived"
+    else:
+        result = "killed"
+
+    if not args.keep:
+        shutil.rmtree(rtl_copy)
+    return result
+
+
+def main():
+    parser = argparse.ArgumentParser(
+        description="Apply mutants to a copy of rtl/ and run each against its test through make."
+    )
+    parser.add_argument("ids", nargs="*", help="mutant ids, all rows when none is given")
+    parser.add_argument("--build", default="small")
+    parser.add_argument("--seed", default="1")
+    parser.add_argument("--work-dir", type=Path, default=ROOT / "build" / "mutants")
+    parser.add_argument("--no-baseline", action="store_true", help="skip the run of each test on the clean RTL")
+    parser.add_argument("--keep", action="store_true", help="keep the mutated RTL copies")
+    args = parser.parse_args()
+    args.work_dir = args.work_dir.resolve()
+
+    with TABLE.open(newline="") as stream:
+        rows = list(csv.DictReader(stream, delimiter="\t"))
+    if args.ids:
+        unknown = set(args.ids) - {row["id"] for row in rows}
+        if unknown:
+            sys.exit(f"not in {TABLE.name}: {' '.join(sorted(unknown))}")
+        rows = [row for row in rows if row["id"] in args.ids]
+
+    # A mutant only counts as killed by a test that passes on the clean RTL.
+    baseline = {}
+    for test in sorted({row["test"] for row in rows}):
+        folder = args.work_dir / f"baseline-{test}"
+        folder.mkdir(parents=True, exist_ok=True)
+        baseline[test] = args.no_baseline or make(
+            "test",
+            folder / "test.log",
+            TESTS=test,
+            BUILD=args.build,
+            SEED=args.seed,
+            WORK_DIR=folder / "work",
+        )
+        if not baseline[test]:
+            print(f"baseline failed: {test} (see {folder / 'test.log'})")
+
+    counts = {}
+    for row in rows:
+        result = run_mutant(row, args, baseline)
+        counts[result] = counts.get(result, 0) + 1
+        print(f"{row['id']}\t{row['unit']}\t{row['file']}:{row['line']}\t{result}", flush=True)
+
+    print(", ".join(f"{count} {result}" for result, count in sorted(counts.items())))
+    sys.exit(0 if set(counts) <= {"killed"} else 1)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,326 @@
+#!/usr/bin/env python3
+import argparse
+import concurrent.futures
+import importlib
+import os
+import re
+import shlex
+import subprocess
+import sys
+import threading
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[1]
+sys.path.insert(0, str(ROOT))
+
+from dv.model import isa, sy_model  # noqa: E402
+
+TESTS_DIR = ROOT / 'dv' / 'tests'
+TB_LIST = ROOT / 'dv' / 'tb' / 'tb.f'
+KNOWN_ISSUES = TESTS_DIR / 'known_issues.txt'
+NOT_TESTS = {'common', '__init__'}
+BEAT_BYTES = 16
+
+PARAM_NAMES = {
+    'ISSUE_W': 'issue_w',
+    'VLEN': 'vlen',
+    'N_SALU': 'n_salu',
+    'VQ_DEPTH': 'vq_depth',
+    'ITCM_BYTES': 'itcm_bytes',
+    'DTCM_BYTES': 'dtcm_bytes',
+    'DTCM_BANKS': 'dtcm_banks',
+    'DTCM_BANK_W': 'dtcm_bank_w',
+}
+
+
+# BUILD PARAMETERS
+def build_overrides(rtl_dir, build):
+    """The -G options of a build, from the environment that make exports or from builds.mk."""
+    text = os.environ.get(f'PARAMS_{build}')
+    if text is None:
+        makefile = (rtl_dir / 'builds.mk').read_text().replace('\\\n', ' ')
+        match = re.search(rf'^PARAMS_{build}\s*:?=(.*)$', makefile, re.M)
+        if not match:
+            raise SystemExit(f'build {build} is not in {rtl_dir / "builds.mk"}')
+        text = match.group(1)
+    return text.split()
+
+
+def build_params(overrides):
+    params = {}
+    for option in overrides:
+        name, value = option[2:].split('=', 1)
+        params[PARAM_NAMES[name]] = int(value, 0)
+    return params
+
+
+# SIMULATORS
+def simulator_command(choice):
+    if choice == 'verilator':
+        return 'verilator'
+    if choice:
+        return choice
+    for variable in ('SIM_CMD', 'SIM', 'SY_SIM'):
+        if os.environ.get(variable):
+            flags = os.environ.get('SIM_FLAGS', '') if variable == 'SIM' else ''
+            return f'{os.environ[variable]} {flags}'.strip()
+    raise SystemExit('no simulator: set SIM_CMD (make test passes SIM) or give --sim')
+
+
+def source_lists(rtl_dir):
+    return ['-F', str(rtl_dir / 'sy_dsp.f'), '-F', str(rtl_dir / 'sim.f'), '-F', str(TB_LIST)]
+
+
+class Verilator:
+    """One executable per build, compiled on first use."""
+
+    def __init__(self, rtl_dir, work_dir):
+        self.rtl_dir = rtl_dir
+        self.work_dir = work_dir
+        self.lock = threading.Lock()
+        self.built = {}
+
+    def executable(self, build, overrides):
+        with self.lock:
+            if build not in self.built:
+                folder = self.work_dir / build / 'verilator'
+                folder.mkdir(parents=True, exist_ok=True)
+                command = ['verilator', '--binary', '--timing', '--assert', '--timescale', '1ns/1ps',
+                           '-Wno-fatal', '-Wno-lint', '-Wno-style', '--top-module', 'tb_top',
+                           '-Mdir', str(folder), '-o', 'tb_top', '-j', str(os.cpu_count() or 2)]
+                command += overrides + source_lists(self.rtl_dir)
+                log = folder / 'build.log'
+                with log.open('w') as stream:
+                    stream.write(shlex.join(command) + '\n')
+                    stream.flush()
+                    code = subprocess.run(command, stdout=stream, stderr=subprocess.STDOUT).returncode
+                self.built[build] = (folder / 'tb_top') if code == 0 else None
+                if code != 0:
+                    print(f'verilator build of {build} failed, see {log}', flush=True)
+            return self.built[build]
+
+
+def simulate(sim, verilator, case_dir, build, overrides, seed, plusargs, rtl_dir):
+    log = case_dir / 'sim.log'
+    if sim == 'verilator':
+        executable = verilator.executable(build, overrides)
+        if executable is None:
+            return False, 'testbench did not build'
+        command = [str(executable), f'+verilator+seed+{seed}', '+verilator+error+limit+100']
+        command += plusargs
+    else:
+        command = shlex.split(sim) + ['--top', 'tb_top', '--seed', str(seed)]
+        command += overrides + source_lists(rtl_dir) + plusargs
+    with log.open('w') as stream:
+        stream.write(shlex.join(command) + '\n')
+        stream.flush()
+        code = subprocess.run(command, stdout=stream, stderr=subprocess.STDOUT, cwd=case_dir).returncode
+    # Verilator keeps running past $error up to its error limit and then
+    # exits 0, so the log is searched as well as the exit code.
+    text = log.read_text()
+    failure = re.compile(r'^ERROR|%Error|[Ee]rror:|Assertion failed|watchdog')
+    first = next((line for line in text.splitlines()[1:] if failure.search(line)), None)
+    if code != 0 or first or 'tb: PASSED' not in text:
+        return False, f'simulation failed: {(first or f"exit code {code}").strip()}'
+    return True, ''
+
+
+# MODEL
+class BusMemory(sy_model.AxiMemory):
+    """The testbench's master-port memory: address-derived background, error window."""
+
+    def __init__(self, error=None):
+        super().__init__()
+        self.error = error
+
+    def __call__(self, write, address, size, data=0):
+        if self.error and self.error[0] <= address < self.error[0] + self.error[1]:
+            self.accesses.append(('w' if write else 'r', address, size, data))
+            return False, 0
+        if not write:
+            for offset in range(size):
+                byte = address + offset
+                if byte not in self.bytes:
+                    self.bytes[byte] = (byte ^ (byte >> 8) ^ (byte >> 16) ^ (byte >> 24) ^ 0x5A) & 0xFF
+        return super().__call__(write, address, size, data)
+
+
+def interrupt_replay(log_path):
+    entries = []
+    if log_path.is_file():
+        for line in log_path.read_text().splitlines():
+            fields = line.split()
+            if len(fields) >= 4 and fields[1] == 'I':
+                entries.append(('irq', int(fields[0]), int(fields[2])))
+    return entries
+
+
+def read_dump(path, size):
+    data = bytearray()
+    for line in path.read_text().split():
+        data += int(line, 16).to_bytes(BEAT_BYTES, 'little')
+    if len(data) != size:
+        raise ValueError(f'{path.name} holds {len(data)} bytes, expected {size}')
+    return bytes(data)
+
+
+# ONE TEST
+def run_case(name, build, seed, args, verilator):
+    overrides = build_overrides(args.rtl_dir, build)
+    params = build_params(overrides)
+    case_dir = args.work_dir / build / name / f'seed{seed}'
+    case_dir.mkdir(parents=True, exist_ok=True)
+    module = importlib.import_module(f'dv.tests.{name}')
+    case = module.build(params)
+    prog = case.program
+    itcm = prog.image(params['itcm_bytes'])
+    dtcm = prog.dtcm_image(params['dtcm_bytes'])
+    isa.write_hex(case_dir / 'itcm.hex', itcm, BEAT_BYTES)
+    isa.write_hex(case_dir / 'dtcm.hex', dtcm, BEAT_BYTES)
+    stop = prog.labels[case.stop]
+
+    # simulation
+    rtl_log = case_dir / 'rtl.log'
+    dump = case_dir / 'dtcm_out.hex'
+    for stale in (rtl_log, dump):
+        stale.unlink(missing_ok=True)
+    plusargs = ['+itcm=itcm.hex', '+dtcm=dtcm.hex', '+log=rtl.log', '+dump=dtcm_out.hex',
+                f'+stop_pc={stop:x}', f'+boot_addr={case.boot:x}', f'+seed={seed}',
+                f'+max_cycles={case.max_cycles}', '+axi_log=axi.log']
+    if case.kernel:
+        plusargs += [f'+kstart_pc={prog.labels[case.kernel[0]]:x}',
+                     f'+kend_pc={prog.labels[case.kernel[1]]:x}']
+    if case.traffic:
+        plusargs += [f'+bg_base={case.traffic[0]:x}', f'+bg_bytes={case.traffic[1]:x}']
+    if case.axi_error:
+        plusargs += [f'+axi_err_base={case.axi_error[0]:x}',
+                     f'+axi_err_bytes={case.axi_error[1]:x}', f'+axi_err_resp={case.axi_error[2]}']
+    plusargs += case.plusargs
+    problems = []
+    if not args.model_only:
+        ok, message = simulate(args.sim, verilator, case_dir, build, overrides, seed, plusargs,
+                               args.rtl_dir)
+        if not ok:
+            problems.append(message)
+
+    # reference model
+    replay = interrupt_replay(rtl_log) if case.interrupts else ()
+    model = sy_model.Model({key: params[key] for key in
+                            ('issue_w', 'vlen', 'n_salu', 'itcm_bytes', 'dtcm_bytes')},
+                           quiet=True, axi=BusMemory(case.axi_error))
+    result = model.run(itcm, dtcm, case.boot, stop, replay)
+    (case_dir / 'model.log').write_text(result.log_text())
+    if result.flags:
+        problems.append(f'model flags the program: {result.flags[0]}')
+    if result.reason != 'stop':
+        problems.append(f'model ended by {result.reason}')
+    if case.check:
+        problems += [f'check: {message}' for message in case.check(result.dtcm, params)]
+    if args.model_only:
+        return problems
+
+    # comparisons
+    compare = subprocess.run([sys.executable, str(ROOT / 'dv' / 'model' / 'compare_logs.py'),
+                              str(case_dir / 'model.log'), str(rtl_log)],
+                             capture_output=True, text=True)
+    (case_dir / 'compare.log').write_text(compare.stdout + compare.stderr)
+    if compare.returncode != 0:
+        problems.append('log mismatch: ' + ' | '.join(
+            line.strip() for line in (compare.stdout + compare.stderr).splitlines()[:3]))
+    try:
+        final = read_dump(dump, params['dtcm_bytes'])
+        skip = range(case.traffic[0], case.traffic[0] + case.traffic[1]) if case.traffic else range(0)
+        for address in range(params['dtcm_bytes']):
+            if final[address] != result.dtcm[address] and address not in skip:
+                problems.append(f'DTCM byte {address:08x} is {final[address]:02x}, '
+                                f'model {result.dtcm[address]:02x}')
+                break
+    except (OSError, ValueError) as error:
+        problems.append(f'DTCM dump: {error}')
+    return problems
+
+
+# SUITE
+def test_names():
+    return sorted(path.stem for path in TESTS_DIR.glob('*.py') if path.stem not in NOT_TESTS)
+
+
+def known_issues():
+    issues = {}
+    if KNOWN_ISSUES.is_file():
+        for line in KNOWN_ISSUES.read_text().splitlines():
+            line = line.strip()
+            if line and not line.startswith('#'):
+                name, _, reason = line.partition(' ')
+                issues[name] = reason.strip()
+    return issues
+
+
+def words_of(values):
+    return [word for value in values for word in value.replace(',', ' ').split()]
+
+
+def main():
+    parser = argparse.ArgumentParser(description='Builds, simulates and checks the directed tests.')
+    parser.add_argument('--build', '--builds', dest='builds', action='append', default=[],
+                        help='build name from rtl/builds.mk, repeatable or space separated')
+    parser.add_argument('--seed', '--seeds', dest='seeds', action='append', default=[])
+    parser.add_argument('--test', '--tests', dest='tests', action='append', default=[])
+    parser.add_argument('--sim', help="'verilator', or the simulator command "
+                        '(default: SIM_CMD, SIM with SIM_FLAGS, or SY_SIM from the environment)')
+    parser.add_argument('--rtl-dir', type=Path, default=ROOT / 'rtl')
+    parser.add_argument('--work-dir', type=Path, default=ROOT / 'build' / 'test')
+    parser.add_argument('--jobs', type=int, default=os.cpu_count() or 1)
+    parser.add_argument('--model-only', action='store_true',
+                        help='check the programs on the model alone, without simulating')
+    parser.add_argument('--list', action='store_true')
+    args = parser.parse_args()
+
+    names = test_names()
+    if args.list:
+        print('\n'.join(names))
+        return 0
+    builds = words_of(args.builds) or ['small']
+    seeds = [int(seed) for seed in words_of(args.seeds)] or [1]
+    tests = words_of(args.tests) or names
+    unknown = sorted(set(tests) - set(names))
+    if unknown:
+        raise SystemExit(f'no such test: {" ".join(unknown)}')
+    args.rtl_dir = args.rtl_dir.resolve()
+    args.work_dir = args.work_dir.resolve()
+    if not args.model_only:
+        args.sim = simulator_command(args.sim)
+    verilator = Verilator(args.rtl_dir, args.work_dir)
+    issues = known_issues()
+
+    runs = [(name, build, seed) for build in builds for name in tests for seed in seeds]
+    passed = failed = known = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = {pool.submit(run_case, *run, args, verilator): run for run in runs}
+        for future in concurrent.futures.as_completed(futures):
+            name, build, seed = futures[future]
+            try:
+                problems = future.result()
+            except Exception as error:  # a broken test definition fails like any other
+                problems = [f'{type(error).__name__}: {error}']
+            where = f'{name} [{build} seed {seed}]'
+            if not problems:
+                passed += 1
+                note = ' (listed as a known issue)' if name in issues else ''
+                print(f'PASS {where}{note}', flush=True)
+            elif name in issues:
+                known += 1
+                print(f'known issue {where}: {issues[name]}; {problems[0]}', flush=True)
+            else:
+                failed += 1
+                print(f'FAIL {where}: {problems[0]}', flush=True)
+                for problem in problems[1:4]:
+                    print(f'     {problem}', flush=True)
+    if known:
+        print(f'{known} known issues')
+    print(f'{passed} passed, {failed} failed')
+    return 1 if failed else 0
+
+
+if __name__ == '__main__':
+    sys.exit(main())

@@ -1,0 +1,127 @@
+from dataclasses import dataclass, field
+from typing import Callable, Optional
+
+from dv.model import isa
+from dv.model.isa import packet
+
+BOOT = 0x1000  # above the vector table of every build
+EXC_ENTRY = 17
+SCRATCH_V = 15  # vector register that only the filler packets write
+
+
+@dataclass
+class Case:
+    program: isa.Program
+    stop: str = 'stop'
+    boot: int = BOOT
+    plusargs: list = field(default_factory=list)
+    max_cycles: int = 200000
+    interrupts: bool = False  # replay the interrupt entries of the testbench's log
+    kernel: Optional[tuple] = None  # labels of the MAC-busy window
+    traffic: Optional[tuple] = None  # (base, bytes) of background DMA traffic
+    axi_error: Optional[tuple] = None  # (base, bytes, resp) on the master port
+    check: Optional[Callable] = None  # check(dtcm, params) -> list of messages
+
+
+def program(params):
+    prog = isa.Program(params['issue_w'], params['itcm_bytes'], params['dtcm_bytes'])
+    prog.at(BOOT)
+    return prog
+
+
+def line_bytes(params):
+    return 4 * params['issue_w']
+
+
+def emit(prog, *ops):
+    """One packet of the given ops."""
+    return prog.emit(packet(list(ops)))
+
+
+def nops(prog, count):
+    for _ in range(count):
+        emit(prog, isa.nop())
+
+
+def const(prog, rd, value):
+    """rd = value in one or two packets."""
+    value &= 0xFFFFFFFF
+    signed = value - (1 << 32) if value & 0x80000000 else value
+    emit(prog, isa.movk(rd, value & 0xFFFF))
+    if not -0x8000 <= signed < 0x8000:
+        emit(prog, isa.mvkh(rd, value >> 16))
+
+
+def vector_fill(prog, count):
+    """Vector packets that only write the scratch register, to let vector latencies pass."""
+    for _ in range(count):
+        emit(prog, isa.vbcst(SCRATCH_V, 0, 'i32'))
+
+
+def finish(prog):
+    """The stop packet, then a branch to itself that runs until the halt."""
+    prog.label('stop')
+    emit(prog, isa.nop())
+    prog.label('spin')
+    emit(prog, isa.b('spin'))
+    nops(prog, 3)
+
+
+def vector_entry(prog, params, entry, target):
+    """A vector table entry at ISTP 0 that branches to target; it fills one fetch line."""
+    here = prog.addr
+    prog.at(entry * line_bytes(params))
+    emit(prog, isa.b(target))
+    nops(prog, 3)
+    prog.at(here)
+
+
+def skipping_handler(prog, params, resume_reg=29):
+    """Exception handler that records ECAUSE, EADDR and EBD and returns to the address in resume_reg."""
+    vector_entry(prog, params, EXC_ENTRY, 'exception_handler')
+    here = prog.addr
+    prog.at(0x800)
+    prog.label('exception_handler')
+    emit(prog, isa.mvc_from(26, 'ecause'))
+    emit(prog, isa.mvc_from(27, 'eaddr'))
+    emit(prog, isa.mvc_from(28, 'ebd'))
+    emit(prog, isa.mvc_to('epc', resume_reg))
+    emit(prog, isa.rete())
+    nops(prog, 3)
+    prog.at(here)
+
+
+def expect_fault(prog, packet_ops, label, resume_reg=29):
+    """Points resume_reg past a packet that must raise an exception, then emits it."""
+    const_resume = isa.Ref(lambda address, labels: isa.movk(resume_reg, labels[label]),
+                           f'movk {label}')
+    prog.emit(packet([const_resume]))
+    emit(prog, *packet_ops)
+    prog.label(label)
+
+
+def words(values, width):
+    """Little-endian bytes of integers of width bytes."""
+    return b''.join((int(v) & ((1 << (8 * width)) - 1)).to_bytes(width, 'little') for v in values)
+
+
+def pattern(count, seed):
+    """Deterministic bytes with every bit pattern class, for vector operands."""
+    state = seed * 2654435761 & 0xFFFFFFFF
+    values = bytearray()
+    specials = [0x00, 0x7F, 0x80, 0xFF, 0x01, 0xFE]
+    for index in range(count):
+        state = (state * 1103515245 + 12345) & 0xFFFFFFFF
+        values.append(specials[index % 6] if index % 5 == 0 else (state >> 16) & 0xFF)
+    return bytes(values)
+
+
+def load_vectors(prog, params, base_reg, base, registers, seed=1):
+    """Places one pattern vector per register at base and loads them, leaving their latency passed."""
+    vbytes = params['vlen'] // 8
+    for k, reg in enumerate(registers):
+        prog.data(base + k * vbytes, pattern(vbytes, seed + k))
+    const(prog, base_reg, base)
+    for reg in registers:
+        emit(prog, isa.vld(reg, base_reg, vbytes // 4, e=2, pi=True))
+    vector_fill(prog, 3)
