@@ -202,6 +202,8 @@ def run_case(name, build, seed, args, verilator):
                                args.rtl_dir)
         if not ok:
             problems.append(message)
+        if case.mac_busy_min is not None:
+            problems += mac_busy_problems(case_dir / 'sim.log', case.mac_busy_min)
 
     # reference model
     replay = interrupt_replay(rtl_log) if case.interrupts else ()
@@ -240,6 +242,17 @@ def run_case(name, build, seed, args, verilator):
     return problems
 
 
+def mac_busy_problems(log, minimum):
+    found = re.findall(r'MAC busy: (\d+) / (\d+) = ([\d.]+)%', log.read_text() if log.is_file() else '')
+    if not found:
+        return ['no MAC-busy figure in the simulation log']
+    issued, cycles, _ = found[-1]
+    percent = 100.0 * int(issued) / int(cycles) if int(cycles) else 0.0
+    if percent < minimum:
+        return [f'MAC busy {issued} / {cycles} = {percent:.1f}%, target at least {minimum}%']
+    return []
+
+
 # SUITE
 def test_names():
     return sorted(path.stem for path in TESTS_DIR.glob('*.py') if path.stem not in NOT_TESTS)
@@ -250,7 +263,7 @@ def known_issues():
     if KNOWN_ISSUES.is_file():
         for line in KNOWN_ISSUES.read_text().splitlines():
             line = line.strip()
-            if line and not line.startswith('#'):
+            if line and not line.startswith(('#', '-')):
                 name, _, reason = line.partition(' ')
                 issues[name] = reason.strip()
     return issues

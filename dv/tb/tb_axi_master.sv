@@ -420,4 +420,69 @@ module tb_axi_master
     traffic_done = 1'b1;
   endtask
 
+  // PACED STREAM
+  // Full 16-beat INCR write bursts of full beats into [base, base + span), one
+  // W beat every `every` cycles at most, until traffic_stop. AW, W and B run
+  // as independent loops, so the pacing is not broken by the response latency.
+  task automatic stream(input logic [31:0] base, input int unsigned span, input int every);
+    localparam int StreamBeats = 16;
+    int unsigned bursts_out;
+    int unsigned bursts_written;
+    int unsigned bursts_done;
+    logic taken;
+    traffic_done   = 1'b0;
+    bursts_out     = 0;
+    bursts_written = 0;
+    bursts_done    = 0;
+    while (write_lock && rst_ni) @(posedge clk_i);
+    write_lock = 1'b1;
+    fork
+      begin : stream_aw
+        logic [31:0] offset;
+        offset = 0;
+        while (!traffic_stop && rst_ni) begin
+          aw_q <= '{id: '0, addr: base + offset, len: 8'(StreamBeats - 1),
+                    size: 3'($clog2(BEAT_BYTES)), burst: BURST_INCR, lock: 1'b0,
+                    cache: 4'b0011, prot: 3'b000};
+          aw_valid_q <= 1'b1;
+          do next_edge(CH_AW, taken); while (!taken && rst_ni);
+          aw_valid_q <= 1'b0;
+          bursts_out++;
+          offset = (offset + StreamBeats * BEAT_BYTES) % span;
+          while (bursts_out > bursts_written + 1 && rst_ni) @(posedge clk_i);
+        end
+      end
+      begin : stream_w
+        while (rst_ni && (!traffic_stop || bursts_written < bursts_out)) begin
+          if (bursts_written == bursts_out) begin
+            @(posedge clk_i);
+            continue;
+          end
+          for (int beat = 0; beat < StreamBeats && rst_ni; beat++) begin
+            w_q <= '{data: {$urandom, $urandom, $urandom, $urandom}, strb: '1,
+                     last: beat == StreamBeats - 1};
+            w_valid_q <= 1'b1;
+            do next_edge(CH_W, taken); while (!taken && rst_ni);
+            w_valid_q <= 1'b0;
+            repeat (every - 1) @(posedge clk_i);
+          end
+          bursts_written++;
+        end
+      end
+      begin : stream_b
+        b_ready_q <= 1'b1;
+        while (rst_ni && (!traffic_stop || bursts_done < bursts_out)) begin
+          @(negedge clk_i);
+          taken = rsp_i.b_valid;
+          if (taken && rsp_i.b.resp != RESP_OKAY) report($sformatf("stream B got %s", rsp_i.b.resp.name()));
+          @(posedge clk_i);
+          if (taken && rst_ni) bursts_done++;
+        end
+        b_ready_q <= 1'b0;
+      end
+    join
+    write_lock   = 1'b0;
+    traffic_done = 1'b1;
+  endtask
+
 endmodule

@@ -121,6 +121,7 @@ module tb_top
   int unsigned irq_hold = 8;  // longest random pulse in cycles
   logic [31:0] traffic_base = '0;
   int unsigned traffic_bytes = 0;
+  int unsigned traffic_every = 0;  // with +bg_beat_every, a paced stream instead of random bursts
   int unsigned reset_at = 0;  // cycle of the run at which reset hits the traffic
   int unsigned steps = 0;  // single steps before the free run
   logic dma_check = 1'b0;
@@ -295,7 +296,8 @@ module tb_top
     run = 1'b1;
     dma.traffic_stop = 1'b0;
     fork
-      if (traffic_bytes != 0) dma.traffic(traffic_base, traffic_bytes, 0);
+      if (traffic_bytes != 0 && traffic_every != 0) dma.stream(traffic_base, traffic_bytes, traffic_every);
+      else if (traffic_bytes != 0) dma.traffic(traffic_base, traffic_bytes, 0);
       check_itcm(256);
     join_none
   endtask
@@ -362,6 +364,7 @@ module tb_top
     void'($value$plusargs("irq_hold=%d", irq_hold));
     void'($value$plusargs("bg_base=%h", traffic_base));
     void'($value$plusargs("bg_bytes=%h", traffic_bytes));
+    void'($value$plusargs("bg_beat_every=%d", traffic_every));
     void'($value$plusargs("reset_at=%d", reset_at));
     void'($value$plusargs("step=%d", steps));
     dma_check = $test$plusargs("dma_check");
@@ -385,7 +388,8 @@ module tb_top
 
     fork
       random_interrupts();
-      if (traffic_bytes != 0) dma.traffic(traffic_base, traffic_bytes, 0);
+      if (traffic_bytes != 0 && traffic_every != 0) dma.stream(traffic_base, traffic_bytes, traffic_every);
+      else if (traffic_bytes != 0) dma.traffic(traffic_base, traffic_bytes, 0);
     join_none
 
     single_steps(steps);

@@ -18,6 +18,7 @@ class Case:
     max_cycles: int = 200000
     interrupts: bool = False  # replay the interrupt entries of the testbench's log
     kernel: Optional[tuple] = None  # labels of the MAC-busy window
+    mac_busy_min: Optional[float] = None  # target in percent over that window
     traffic: Optional[tuple] = None  # (base, bytes) of background DMA traffic
     axi_error: Optional[tuple] = None  # (base, bytes, resp) on the master port
     check: Optional[Callable] = None  # check(dtcm, params) -> list of messages
