@@ -11,3 +11,5 @@ SIM_FLAGS := --timescale 1ns/1ps
 # their pins take part in the driver and loop checks.
 ELAB_CMD = $(GATESYN) lint --top $(TOP) --rules chip --no-latches \
            $(addprefix --ours ,$(MACRO_MODELS)) $(addprefix --blackbox ,$(MACROS))
+
+include tools/synth.mk

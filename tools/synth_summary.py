@@ -1,0 +1,149 @@
+#!/usr/bin/env python3
+import argparse
+import re
+import sys
+from pathlib import Path
+
+MACRO_CELL = re.compile(r"^\s*(\d+)\s+[\d.]+\s+(fakeram\S*)\s*$")
+RESULT_LINE = re.compile(r"^(cells|registers|area|worst slack)\s+(\S+)\s*$")
+ENDPOINT_LINE = re.compile(r"^Endpoint (\S+), slack (-?[\d.]+)")
+STARTPOINT_LINE = re.compile(r"^Startpoint ([^\s,]+)")
+ESTIMATE_LINE = re.compile(r"^Path from (\S+) to (\S+): .*slack (-?[\d.]+)\s*$")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_report(run, name):
+    path = run / name
+    if not path.is_file():
+        raise ReportError(f"{name} is missing")
+    return path.read_text().splitlines()
+
+
+def parse_results(run):
+    values = {}
+    for line in read_report(run, "results.rpt"):
+        match = RESULT_LINE.match(line)
+        if match:
+            values[match.group(1)] = match.group(2)
+    for key in ("cells", "registers", "area", "worst slack"):
+        if key not in values:
+            raise ReportError(f"results.rpt has no '{key}' line")
+    try:
+        return {
+            "cells": int(values["cells"]),
+            "registers": int(values["registers"]),
+            "area": float(values["area"]),
+            "slack": float(values["worst slack"]),
+        }
+    except ValueError as error:
+        raise ReportError(f"results.rpt: {error}") from error
+
+
+def parse_timing(run):
+    endpoint = None
+    for line in read_report(run, "timing.rpt"):
+        match = ENDPOINT_LINE.match(line)
+        if match and endpoint is None:
+            endpoint = match.group(1)
+            continue
+        match = STARTPOINT_LINE.match(line)
+        if match and endpoint is not None:
+            return match.group(1), endpoint
+    raise ReportError("timing.rpt has no worst path")
+
+
+def parse_estimate(run):
+    worst = None
+    for line in read_report(run, "estimate.rpt"):
+        match = ESTIMATE_LINE.match(line)
+        if match:
+            slack = float(match.group(3))
+            if worst is None or slack < worst[2]:
+                worst = (match.group(1), match.group(2), slack)
+    if worst is None:
+        raise ReportError("estimate.rpt has no path")
+    return worst
+
+
+def parse_macros(run):
+    lines = read_report(run, "cells.rpt")
+    if not any(line.strip().endswith(" cells") for line in lines):
+        raise ReportError("cells.rpt has no cell total")
+    count = 0
+    for line in lines:
+        match = MACRO_CELL.match(line)
+        if match:
+            count += int(match.group(1))
+    return count
+
+
+def failure_reason(run):
+    log = run / "run.log"
+    if not log.is_file():
+        return "no log"
+    errors = [line.strip() for line in log.read_text().splitlines() if line.startswith("ERROR")]
+    return errors[0] if errors else "run did not finish"
+
+
+def summarize(run):
+    build = run.parent.name
+    unit = run.name
+    row = {"build": build, "unit": unit}
+    if not (run / "run.ok").is_file():
+        row["status"] = "FAILED"
+        row["note"] = failure_reason(run)
+        return row
+    try:
+        row.update(parse_results(run))
+        row["start"], row["end"] = parse_timing(run)
+        row["estimate_start"], row["estimate_end"], row["estimate"] = parse_estimate(run)
+        row["macros"] = parse_macros(run)
+    except ReportError as error:
+        row["status"] = "UNPARSED"
+        row["note"] = str(error)
+        return row
+    row["status"] = "met" if min(row["slack"], row["estimate"]) >= 0 else "MISSED"
+    return row
+
+
+def format_rows(rows):
+    header = (
+        f"{'build':<6} {'unit':<14} {'status':<8} {'slack':>8} {'estimate':>9} "
+        f"{'cells':>8} {'regs':>7} {'macros':>6}  worst path (ideal clock)"
+    )
+    lines = [header]
+    for row in rows:
+        if row["status"] in ("FAILED", "UNPARSED"):
+            lines.append(f"{row['build']:<6} {row['unit']:<14} {row['status']:<8} {row['note']}")
+            continue
+        lines.append(
+            f"{row['build']:<6} {row['unit']:<14} {row['status']:<8} {row['slack']:>8.1f} "
+            f"{row['estimate']:>9.1f} {row['cells']:>8} {row['registers']:>7} {row['macros']:>6}  "
+            f"{row['start']} -> {row['end']}"
+        )
+    return lines
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Summary of synthesis runs")
+    parser.add_argument("runs", nargs="+", type=Path, help="run folders, <build>/<unit>")
+    parser.add_argument("--output", type=Path, required=True)
+    args = parser.parse_args()
+
+    rows = [summarize(run) for run in args.runs]
+    text = "\n".join(format_rows(rows)) + "\n"
+    args.output.write_text(text)
+    sys.stdout.write(text)
+
+    bad = [row for row in rows if row["status"] in ("FAILED", "UNPARSED")]
+    if bad:
+        sys.stderr.write(f"synthesis: {len(bad)} of {len(rows)} runs failed or left reports unparsed\n")
+        return 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
