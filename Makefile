@@ -22,7 +22,7 @@ export SIM SIM_FLAGS $(addprefix PARAMS_,$(BUILDS))
 LINT_TARGETS := $(addprefix lint-,$(BUILDS))
 ELAB_TARGETS := $(addprefix elab-,$(BUILDS))
 
-.PHONY: lint elab test clean $(LINT_TARGETS) $(ELAB_TARGETS)
+.PHONY: lint elab test synth clean $(LINT_TARGETS) $(ELAB_TARGETS)
 
 # LINT
 lint: $(addprefix lint-,$(BUILD))
@@ -37,6 +37,9 @@ elab: $(addprefix elab-,$(BUILD))
 
 $(ELAB_TARGETS): elab-%:
 	$(ELAB_CMD) $(PARAMS_$*) $(RTL_LIST)
+
+# SYNTHESIS
+synth: $(SYNTH_REPORT)
 
 # TESTS
 test:

@@ -1,0 +1,21 @@
+# CLOCK
+set clock_period 2353.0
+create_clock -name clk -period $clock_period [get_ports clk_i]
+
+# PORT BUDGET
+# Every data port gives up to 30% of the period to logic outside the core, and
+# holds from the launching edge (minimum 0).
+set input_max [expr {0.30 * $clock_period}]
+set output_max [expr {0.30 * $clock_period}]
+set data_inputs [all_inputs -no_clocks]
+
+set_input_delay -clock clk -max $input_max $data_inputs
+set_input_delay -clock clk -min 0.0 $data_inputs
+set_output_delay -clock clk -max $output_max [all_outputs]
+set_output_delay -clock clk -min 0.0 [all_outputs]
+
+# RESET
+# The reset is unbuffered before placement, so only data pins are timed until
+# the reset tree is built.
+set_false_path -from [get_ports rst_ni]
+set_false_path -to [all_registers -async_pins]
