@@ -489,7 +489,9 @@ count. A strided access holds vector issue until all its elements are done.
 Each cycle it serves, in every bank, the oldest pending bank row together with
 every other pending element in that row, so it takes as many cycles as the
 largest number of distinct rows that its elements need in one bank (at least
-one).
+one). A strided store that writes only part of a bank word keeps that bank
+busy one more cycle for the merge, so it takes one cycle more each time the
+next row it needs is in that bank.
 
 ``.new`` operands
 -----------------

@@ -14,8 +14,10 @@ module sy_dma_slave
     input  s_req_t s_axi_req_i,
     output s_rsp_t s_axi_rsp_o,
 
-    output dma_req_t                  dtcm_req_o,
-    input  logic                      dtcm_gnt_i,
+    output dma_req_t                  dtcm_wr_req_o,
+    input  logic                      dtcm_wr_gnt_i,
+    output dma_req_t                  dtcm_rd_req_o,
+    input  logic                      dtcm_rd_gnt_i,
     input  logic                      dtcm_rvalid_i,
     input  logic     [DMA_DATA_W-1:0] dtcm_rdata_i,
 
@@ -168,18 +170,14 @@ module sy_dma_slave
       .full_o (ar_full)
   );
 
-  // PORT SHARING
-  // Reads and writes take turns on each memory port. A request that waits
-  // keeps the port, because the DTCM may have granted part of its beat.
+  // ITCM PORT SHARING
+  // The DTCM takes a read and a write beat at once, but the ITCM port is shared,
+  // so reads and writes take turns there. A waiting request keeps the port.
   logic wr_dtcm_req;
   logic wr_itcm_req;
   logic rd_dtcm_req;
   logic rd_itcm_req;
-  logic dtcm_to_rd;
   logic itcm_to_rd;
-  logic dtcm_lock_q;
-  logic dtcm_lock_rd_q;
-  logic dtcm_rd_first_q;
   logic itcm_lock_q;
   logic itcm_lock_rd_q;
   logic itcm_rd_first_q;
@@ -187,11 +185,6 @@ module sy_dma_slave
   logic rd_gnt;
 
   always_comb begin
-    if (dtcm_lock_q) begin
-      dtcm_to_rd = dtcm_lock_rd_q;
-    end else begin
-      dtcm_to_rd = rd_dtcm_req && (!wr_dtcm_req || dtcm_rd_first_q);
-    end
     if (itcm_lock_q) begin
       itcm_to_rd = itcm_lock_rd_q;
     end else begin
@@ -201,18 +194,10 @@ module sy_dma_slave
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      dtcm_lock_q     <= 1'b0;
-      dtcm_lock_rd_q  <= 1'b0;
-      dtcm_rd_first_q <= 1'b0;
       itcm_lock_q     <= 1'b0;
       itcm_lock_rd_q  <= 1'b0;
       itcm_rd_first_q <= 1'b0;
     end else begin
-      dtcm_lock_q    <= dtcm_req_o.req && !dtcm_gnt_i;
-      dtcm_lock_rd_q <= dtcm_to_rd;
-      if (dtcm_req_o.req && dtcm_gnt_i) begin
-        dtcm_rd_first_q <= !dtcm_to_rd;
-      end
       itcm_lock_q    <= itcm_req_o.req && !itcm_gnt_i;
       itcm_lock_rd_q <= itcm_to_rd;
       if (itcm_req_o.req && itcm_gnt_i) begin
@@ -244,8 +229,7 @@ module sy_dma_slave
   assign wb_room = !wb_last_q || !b_full;
   assign wr_dtcm_req = wb_valid_q && wb_room && wb_target_q == TGT_DTCM && wb_be_q != '0;
   assign wr_itcm_req = wb_valid_q && wb_room && wb_target_q == TGT_ITCM && wb_be_q != '0;
-  assign wr_gnt = (wr_dtcm_req && !dtcm_to_rd && dtcm_gnt_i) ||
-      (wr_itcm_req && !itcm_to_rd && itcm_gnt_i);
+  assign wr_gnt = (wr_dtcm_req && dtcm_wr_gnt_i) || (wr_itcm_req && !itcm_to_rd && itcm_gnt_i);
   assign wb_done = wb_valid_q && wb_room && (wr_gnt || wb_target_q == TGT_NONE || wb_be_q == '0);
   assign wb_fill = wr_active_q && !w_empty && (!wb_valid_q || wb_done);
   assign wr_load = !aw_empty && (!wr_active_q || (wb_fill && wr_left_q == '0));
@@ -336,8 +320,7 @@ module sy_dma_slave
 
   assign rd_dtcm_req = rb_valid_q && rb_target_q == TGT_DTCM;
   assign rd_itcm_req = rb_valid_q && rb_target_q == TGT_ITCM;
-  assign rd_gnt = (rd_dtcm_req && dtcm_to_rd && dtcm_gnt_i) ||
-      (rd_itcm_req && itcm_to_rd && itcm_gnt_i);
+  assign rd_gnt = (rd_dtcm_req && dtcm_rd_gnt_i) || (rd_itcm_req && itcm_to_rd && itcm_gnt_i);
   assign rb_done = rb_valid_q && (rd_gnt || rb_target_q == TGT_NONE);
   assign rb_fill = rd_active_q && r_reserved_q < R_CNT_W'(R_DEPTH) && (!rb_valid_q || rb_done);
   assign rd_load = !ar_empty && (!rd_active_q || (rb_fill && rd_left_q == '0));
@@ -439,20 +422,19 @@ module sy_dma_slave
 
   // MEMORY PORTS
   always_comb begin
-    dtcm_req_o = '0;
-    if (dtcm_to_rd) begin
-      dtcm_req_o.req  = rd_dtcm_req;
-      dtcm_req_o.addr = rb_addr_q;
-      dtcm_req_o.be   = rb_be_q;
-    end else begin
-      dtcm_req_o.req   = wr_dtcm_req;
-      dtcm_req_o.we    = 1'b1;
-      dtcm_req_o.addr  = wb_addr_q;
-      dtcm_req_o.wdata = wb_data_q;
-      dtcm_req_o.be    = wb_be_q;
-    end
+    dtcm_wr_req_o       = '0;
+    dtcm_wr_req_o.req   = wr_dtcm_req;
+    dtcm_wr_req_o.we    = 1'b1;
+    dtcm_wr_req_o.addr  = wb_addr_q;
+    dtcm_wr_req_o.wdata = wb_data_q;
+    dtcm_wr_req_o.be    = wb_be_q;
 
-    itcm_req_o = '0;
+    dtcm_rd_req_o       = '0;
+    dtcm_rd_req_o.req   = rd_dtcm_req;
+    dtcm_rd_req_o.addr  = rb_addr_q;
+    dtcm_rd_req_o.be    = rb_be_q;
+
+    itcm_req_o          = '0;
     if (itcm_to_rd) begin
       itcm_req_o.req  = rd_itcm_req;
       itcm_req_o.addr = rb_addr_q;
@@ -507,8 +489,10 @@ module sy_dma_slave
   else $error("%m: quiet_in_reset");
 
   // memory ports
-  `SY_ASSERT(dtcm_request_held, dtcm_req_o.req && !dtcm_gnt_i |=> dtcm_req_o.req && $stable
-                                (dtcm_req_o))
+  `SY_ASSERT(dtcm_write_held, dtcm_wr_req_o.req && !dtcm_wr_gnt_i |=> dtcm_wr_req_o.req && $stable
+                              (dtcm_wr_req_o))
+  `SY_ASSERT(dtcm_read_held, dtcm_rd_req_o.req && !dtcm_rd_gnt_i |=> dtcm_rd_req_o.req && $stable
+                             (dtcm_rd_req_o))
   `SY_ASSERT(itcm_request_held, itcm_req_o.req && !itcm_gnt_i |=> itcm_req_o.req && $stable
                                 (itcm_req_o))
   `SY_ASSERT(dtcm_data_on_time, ret_valid_q && ret_target_q == TGT_DTCM |-> dtcm_rvalid_i)

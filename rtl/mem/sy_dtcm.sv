@@ -33,9 +33,11 @@ module sy_dtcm
     output logic                   v_gnt_o,                // every requested bank at once
     output logic [DTCM_BANK_W-1:0] v_rdata_o[DTCM_BANKS],
 
-    // DMA, one beat per request, held until granted
-    input  dma_req_t                  dma_req_i,
-    output logic                      dma_gnt_o,
+    // DMA beats, one write and one read path, each held until granted
+    input  dma_req_t                  dma_wr_req_i,
+    output logic                      dma_wr_gnt_o,
+    input  dma_req_t                  dma_rd_req_i,
+    output logic                      dma_rd_gnt_o,
     output logic                      dma_rvalid_o,
     output logic     [DMA_DATA_W-1:0] dma_rdata_o,
 
@@ -52,8 +54,13 @@ module sy_dtcm
   localparam int unsigned ROWS = 2 ** ROW_W;
   localparam int unsigned WORDS = DTCM_BANK_W / XLEN;  // scalar words per bank word
   localparam int unsigned WORD_W = (WORDS > 1) ? $clog2(WORDS) : 1;
-  localparam int unsigned LANES = DMA_DATA_W / DTCM_BANK_W;  // bank words per DMA beat
-  localparam int unsigned BEAT_LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
+  localparam int unsigned BEAT_WORDS = DMA_DATA_W / DTCM_BANK_W;  // bank words per DMA beat
+  localparam int unsigned BEAT_SEL_W = $clog2(BEAT_WORDS);
+  localparam int unsigned GROUPS = DTCM_BANKS / BEAT_WORDS;  // bank groups a beat can fall in
+  localparam int unsigned GROUP_W = SEL_W - BEAT_SEL_W;
+  localparam int unsigned PATHS = 2;
+  localparam int unsigned WR = 0;
+  localparam int unsigned RD = 1;
 
   // PARAMETER CHECKS
   if (2 ** ADDR_W != DTCM_BYTES || 2 ** SEL_W != DTCM_BANKS || 2 ** OFF_W != BANK_BYTES)
@@ -63,16 +70,19 @@ module sy_dtcm
   if (DTCM_BANK_W < XLEN || DTCM_BANK_W > DMA_DATA_W) begin : g_bad_width
     $fatal(1, "sy_dtcm: bank width must lie between the scalar word and the DMA beat");
   end
-  if (VLEN / 8 >= DTCM_BANKS * BANK_BYTES) begin : g_bad_stripe
-    $fatal(1, "sy_dtcm: a vector must touch every bank at most once");
+  if (VLEN / 8 >= DTCM_BANKS * BANK_BYTES || GROUPS < 2) begin : g_bad_stripe
+    $fatal(1, "sy_dtcm: a vector and a DMA beat must each fit in less than one bank row");
   end
 
   // ARBITRATION STATE
   logic [ DTCM_BANKS-1:0] busy;
   logic [ DTCM_BANKS-1:0] s_hit;
   logic [ DTCM_BANKS-1:0] d_hit;
-  logic [ DTCM_BANKS-1:0] dma_first_q;  // DMA wins the next contention
+  logic [ DTCM_BANKS-1:0] dma_first_q;  // DMA wins the next contention with the core
   logic [ DTCM_BANKS-1:0] dma_first_d;
+  logic [ DTCM_BANKS-1:0] read_first_q;  // DMA read wins the next contention with the DMA write
+  logic [ DTCM_BANKS-1:0] read_first_d;
+  logic [ DTCM_BANKS-1:0] d_pick_read;
   logic [ DTCM_BANKS-1:0] v_ok;
   logic [ DTCM_BANKS-1:0] s_win;
   logic [ DTCM_BANKS-1:0] v_win;
@@ -80,24 +90,15 @@ module sy_dtcm
   logic [ DTCM_BANKS-1:0] core_win;
   logic                   v_gnt;
 
-  // REQUEST DECODE
+  // SCALAR REQUEST DECODE
   logic [      SEL_W-1:0] s_bank;
   logic [      ROW_W-1:0] s_row;
   logic [DTCM_BANK_W-1:0] s_wdata;
   logic [ BANK_BYTES-1:0] s_be;
   logic [     WORD_W-1:0] s_word;
 
-  logic [      SEL_W-1:0] d_bank;
-  logic [      ROW_W-1:0] d_row;
-  logic [DTCM_BANK_W-1:0] d_wdata;
-  logic [ BANK_BYTES-1:0] d_be;
-  logic [BEAT_LANE_W-1:0] d_lane;
-  logic [ ADDR_W-1:OFF_W] d_word;  // bank word address of the current lane
-
   assign s_bank = s_req_i.addr[OFF_W+:SEL_W];
   assign s_row  = s_req_i.addr[POS_W+:ROW_W];
-  assign d_bank = d_word[OFF_W+:SEL_W];
-  assign d_row  = d_word[POS_W+:ROW_W];
 
   if (WORDS > 1) begin : g_scalar_lanes
     assign s_word = s_req_i.addr[OFF_W-1:2];
@@ -112,66 +113,74 @@ module sy_dtcm
   end
 
   // DMA BEAT SPLIT
-  // A beat wider than a bank goes out as one bank word per grant, lowest lane
-  // first. Lanes without a strobe are skipped, and the beat is granted with its
-  // last lane. A read names the bytes it wants in be.
-  logic [LANES-1:0] d_need;
-  logic [LANES-1:0] d_done_q;
-  logic [LANES-1:0] d_left;
-  logic [LANES-1:0] d_cur;
-  logic             d_req;
-  logic             d_beat_gnt;
-  for (genvar l = 0; l < LANES; l++) begin : g_need
-    assign d_need[l] = (dma_req_i.be[l*BANK_BYTES+:BANK_BYTES] != '0) ||
-        (!dma_req_i.we && dma_req_i.be == '0);
-  end
+  // A beat covers neighbouring banks of one row. Every bank word with a
+  // strobe asks for its own bank and is granted on its own, and the beat is
+  // granted together with its last word. Words without a strobe are skipped.
+  dma_req_t                  d_req      [PATHS];
+  logic     [BEAT_WORDS-1:0] d_need     [PATHS];
+  logic     [BEAT_WORDS-1:0] d_done_q   [PATHS];
+  logic     [BEAT_WORDS-1:0] d_left     [PATHS];
+  logic     [BEAT_WORDS-1:0] d_take     [PATHS];  // words granted this cycle
+  logic     [   GROUP_W-1:0] d_group    [PATHS];
+  logic     [     ROW_W-1:0] d_row      [PATHS];
+  logic     [DTCM_BANKS-1:0] d_path_hit [PATHS];
+  logic     [DTCM_BANKS-1:0] d_path_win [PATHS];
+  logic     [     PATHS-1:0] d_beat_gnt;
 
-  assign d_left = d_need & ~d_done_q;
-  assign d_cur  = d_left & (~d_left + LANES'(1));
-  assign d_req  = dma_req_i.req && d_left != '0;
+  assign d_req[WR] = dma_wr_req_i;
+  assign d_req[RD] = dma_rd_req_i;
 
-  always_comb begin
-    d_lane = '0;
-    for (int l = 0; l < LANES; l++) begin
-      if (d_cur[l]) begin
-        d_lane = BEAT_LANE_W'(l);
+  for (genvar p = 0; p < PATHS; p++) begin : g_path
+    assign d_group[p] = d_req[p].addr[OFF_W+BEAT_SEL_W+:GROUP_W];
+    assign d_row[p]   = d_req[p].addr[POS_W+:ROW_W];
+
+    for (genvar l = 0; l < BEAT_WORDS; l++) begin : g_word
+      logic [GROUPS-1:0] won;
+
+      for (genvar g = 0; g < GROUPS; g++) begin : g_group
+        assign won[g] = d_path_win[p][g*BEAT_WORDS+l];
+      end
+
+      assign d_need[p][l] = d_req[p].be[l*BANK_BYTES+:BANK_BYTES] != '0;
+      assign d_take[p][l] = won != '0;
+    end
+
+    for (genvar b = 0; b < DTCM_BANKS; b++) begin : g_bank
+      assign d_path_hit[p][b] = d_req[p].req && d_left[p][b%BEAT_WORDS] &&
+          d_group[p] == GROUP_W'(b / BEAT_WORDS);
+    end
+
+    assign d_left[p] = d_need[p] & ~d_done_q[p];
+    assign d_beat_gnt[p] = d_req[p].req && (d_left[p] & ~d_take[p]) == '0;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        d_done_q[p] <= '0;
+      end else if (d_beat_gnt[p]) begin
+        d_done_q[p] <= '0;
+      end else begin
+        d_done_q[p] <= d_done_q[p] | d_take[p];
       end
     end
   end
 
-  if (LANES > 1) begin : g_dma_lanes
-    assign d_word = {dma_req_i.addr[ADDR_W-1:$clog2(DMA_STRB_W)], d_lane};
-  end else begin : g_dma_full
-    assign d_word = dma_req_i.addr[ADDR_W-1:OFF_W];
-  end
-
-  assign d_beat_gnt = dma_req_i.req && (d_left == '0 || (d_win != '0 && (d_left & ~d_cur) == '0));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      d_done_q <= '0;
-    end else if (d_beat_gnt) begin
-      d_done_q <= '0;
-    end else if (d_win != '0) begin
-      d_done_q <= d_done_q | d_cur;
-    end
-  end
-
-  assign d_wdata = dma_req_i.wdata[d_lane*DTCM_BANK_W+:DTCM_BANK_W];
-  assign d_be = dma_req_i.be[d_lane*BANK_BYTES+:BANK_BYTES];
-
   // ARBITRATION
   // Scalar beats vector, core and DMA alternate on contention, and a bank in
-  // its merge cycle grants nobody. The vector packet takes all its banks or none.
-
+  // its merge cycle grants nobody. The vector packet takes all its banks or
+  // none. The two DMA paths first settle among themselves, so each bank sees
+  // one DMA requester, and they take turns when both want the bank.
   for (genvar b = 0; b < DTCM_BANKS; b++) begin : g_arb
     assign s_hit[b] = s_req_i.req && (s_bank == SEL_W'(b));
-    assign d_hit[b] = d_req && (d_bank == SEL_W'(b));
+    assign d_hit[b] = d_path_hit[WR][b] || d_path_hit[RD][b];
+    assign d_pick_read[b] = d_path_hit[RD][b] && (!d_path_hit[WR][b] || read_first_q[b]);
+
     assign v_ok[b] = !busy[b] && !s_hit[b] && !(d_hit[b] && dma_first_q[b]);
     assign s_win[b] = s_hit[b] && !busy[b] && !(d_hit[b] && dma_first_q[b]);
     assign v_win[b] = v_req_i[b] && v_gnt;
     assign core_win[b] = s_win[b] || v_win[b];
     assign d_win[b] = d_hit[b] && !busy[b] && !core_win[b];
+    assign d_path_win[WR][b] = d_win[b] && !d_pick_read[b];
+    assign d_path_win[RD][b] = d_win[b] && d_pick_read[b];
 
     always_comb begin
       dma_first_d[b] = dma_first_q[b];
@@ -181,26 +190,33 @@ module sy_dtcm
         dma_first_d[b] = 1'b1;
       end
     end
+
+    assign read_first_d[b] = d_win[b] ? !d_pick_read[b] : read_first_q[b];
   end
 
   assign v_gnt = (v_req_i != '0) && ((v_req_i & ~v_ok) == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      dma_first_q <= '0;
+      dma_first_q  <= '0;
+      read_first_q <= '0;
     end else begin
-      dma_first_q <= dma_first_d;
+      dma_first_q  <= dma_first_d;
+      read_first_q <= read_first_d;
     end
   end
 
-  assign s_gnt_o   = |s_win;
-  assign v_gnt_o   = v_gnt;
-  assign dma_gnt_o = d_beat_gnt;
+  assign s_gnt_o      = |s_win;
+  assign v_gnt_o      = v_gnt;
+  assign dma_wr_gnt_o = d_beat_gnt[WR];
+  assign dma_rd_gnt_o = d_beat_gnt[RD];
 
   // BANKS
   logic [DTCM_BANK_W-1:0] bank_rdata[DTCM_BANKS];
 
   for (genvar b = 0; b < DTCM_BANKS; b++) begin : g_bank
+    localparam int unsigned BEAT_WORD = b % BEAT_WORDS;
+
     logic                   req;
     logic                   we;
     logic [      ROW_W-1:0] row;
@@ -218,11 +234,14 @@ module sy_dtcm
         row   = s_row;
         wdata = s_wdata;
         be    = s_be;
-      end else if (d_win[b]) begin
-        we    = dma_req_i.we;
-        row   = d_row;
-        wdata = d_wdata;
-        be    = d_be;
+      end else if (d_path_win[WR][b]) begin
+        we    = 1'b1;
+        row   = d_row[WR];
+        wdata = d_req[WR].wdata[BEAT_WORD*DTCM_BANK_W+:DTCM_BANK_W];
+        be    = d_req[WR].be[BEAT_WORD*BANK_BYTES+:BANK_BYTES];
+      end else if (d_path_win[RD][b]) begin
+        we  = 1'b0;
+        row = d_row[RD];
       end
     end
 
@@ -251,27 +270,17 @@ module sy_dtcm
     assign v_rdata_o[b]      = bank_rdata[b];
   end
 
-  // READ RETURN
+  // SCALAR READ RETURN
   logic                   s_rd_q;
   logic [      SEL_W-1:0] s_rd_bank_q;
   logic [     WORD_W-1:0] s_rd_word_q;
-  logic                   d_rd_q;
-  logic                   d_rd_last_q;
-  logic [      SEL_W-1:0] d_rd_bank_q;
-  logic [BEAT_LANE_W-1:0] d_rd_lane_q;
-  logic [ DMA_DATA_W-1:0] d_beat_q;
-  logic [ DMA_DATA_W-1:0] d_beat;
   logic [DTCM_BANK_W-1:0] s_rd_line;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s_rd_q <= 1'b0;
-      d_rd_q <= 1'b0;
-      d_rd_last_q <= 1'b0;
     end else begin
       s_rd_q <= s_gnt_o && !s_req_i.we;
-      d_rd_q <= d_win != '0 && !dma_req_i.we;
-      d_rd_last_q <= d_beat_gnt && !dma_req_i.we;
     end
   end
 
@@ -280,73 +289,144 @@ module sy_dtcm
       s_rd_bank_q <= s_bank;
       s_rd_word_q <= s_word;
     end
-    if (d_win != '0 && !dma_req_i.we) begin
-      d_rd_bank_q <= d_bank;
-      d_rd_lane_q <= d_lane;
-    end
-    if (d_rd_q) begin
-      d_beat_q <= d_beat;
+  end
+
+  assign s_rd_line = bank_rdata[s_rd_bank_q];
+  assign s_rdata_o = s_rd_line[s_rd_word_q*XLEN+:XLEN];
+
+  // DMA READ RETURN
+  // Words of one beat may arrive over several cycles. Those that came early
+  // wait in the beat register, and the last ones pass straight through.
+  logic [BEAT_WORDS-1:0] rd_lane_q;  // words whose bank data arrives this cycle
+  logic [   GROUP_W-1:0] rd_group_q;
+  logic                  rvalid_q;
+  logic [DMA_DATA_W-1:0] rd_beat_q;
+  logic [DMA_DATA_W-1:0] rd_beat;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_lane_q <= '0;
+      rvalid_q  <= 1'b0;
+    end else begin
+      rd_lane_q <= d_take[RD];
+      rvalid_q  <= d_beat_gnt[RD];
     end
   end
 
-  always_comb begin
-    d_beat = d_beat_q;
-    if (d_rd_q) begin
-      d_beat[d_rd_lane_q*DTCM_BANK_W+:DTCM_BANK_W] = bank_rdata[d_rd_bank_q];
+  always_ff @(posedge clk_i) begin
+    if (d_take[RD] != '0) begin
+      rd_group_q <= d_group[RD];
+    end
+    if (rd_lane_q != '0) begin
+      rd_beat_q <= rd_beat;
     end
   end
 
-  assign s_rd_line    = bank_rdata[s_rd_bank_q];
-  assign s_rdata_o    = s_rd_line[s_rd_word_q*XLEN+:XLEN];
-  assign dma_rvalid_o = d_rd_last_q;
-  assign dma_rdata_o  = d_beat;
+  for (genvar l = 0; l < BEAT_WORDS; l++) begin : g_read_word
+    logic [DTCM_BANK_W-1:0] arrived;
 
-  assign idle_o       = (busy == '0) && !s_rd_q && !d_rd_q && d_done_q == '0;
+    always_comb begin
+      arrived = bank_rdata[l];
+      for (int g = 1; g < GROUPS; g++) begin
+        if (rd_group_q == GROUP_W'(g)) begin
+          arrived = bank_rdata[g*BEAT_WORDS+l];
+        end
+      end
+    end
+
+    assign rd_beat[l*DTCM_BANK_W+:DTCM_BANK_W] =
+        rd_lane_q[l] ? arrived : rd_beat_q[l*DTCM_BANK_W+:DTCM_BANK_W];
+  end
+
+  assign dma_rvalid_o = rvalid_q;
+  assign dma_rdata_o = rd_beat;
+
+  assign idle_o = (busy == '0) && !s_rd_q && rd_lane_q == '0 && !rvalid_q &&
+      d_done_q[WR] == '0 && d_done_q[RD] == '0;
 
   // ASSERTIONS
   // The assertions disable on rst_ni, which Verilator reads as a synchronous use
   // of the asynchronous reset.
   // verilator lint_off SYNCASYNCNET
 `ifndef SYNTHESIS
-  logic [2:0] dma_wait_q;
+  // Bounds, each written twice: as a sequence and as a counter for the prover.
+  // The DMA requester of a bank waits at most 3 cycles, and so does a scalar
+  // request. Either DMA path on its own waits at most 7, because the other
+  // path can take one DMA turn ahead of it.
   logic [2:0] s_wait_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      dma_wait_q <= '0;
-      s_wait_q   <= '0;
+      s_wait_q <= '0;
     end else begin
-      dma_wait_q <= (d_req && d_win == '0) ? dma_wait_q + 3'd1 : 3'd0;
-      s_wait_q   <= (s_req_i.req && !s_gnt_o) ? s_wait_q + 3'd1 : 3'd0;
+      s_wait_q <= (s_req_i.req && !s_gnt_o) ? s_wait_q + 3'd1 : 3'd0;
     end
   end
-
-  // Bounds: a DMA request is granted within 4 cycles, a scalar one waits at most 3.
-  dma_grant_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) not ((d_req && d_win == '0) [* 4]))
-  else $error("%m: dma_grant_bound");
 
   scalar_wait_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) not ((s_req_i.req && !s_gnt_o) [* 4]))
   else $error("%m: scalar_wait_bound");
 
-  dma_wait_formal :
-  assert property (@(posedge clk_i) !rst_ni || dma_wait_q <= 3'd3)
-  else $error("%m: dma_wait_formal");
-
   scalar_wait_formal :
   assert property (@(posedge clk_i) !rst_ni || s_wait_q <= 3'd3)
   else $error("%m: scalar_wait_formal");
+
+  for (genvar b = 0; b < DTCM_BANKS; b++) begin : g_bound
+    logic [2:0] dma_wait_q;
+    logic [3:0] path_wait_q[PATHS];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        dma_wait_q  <= '0;
+        path_wait_q <= '{default: '0};
+      end else begin
+        dma_wait_q <= (d_hit[b] && !d_win[b]) ? dma_wait_q + 3'd1 : 3'd0;
+        for (int p = 0; p < PATHS; p++) begin
+          path_wait_q[p] <= (d_path_hit[p][b] && !d_path_win[p][b]) ? path_wait_q[p] + 4'd1 : 4'd0;
+        end
+      end
+    end
+
+    dma_grant_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) not ((d_hit[b] && !d_win[b]) [* 4]))
+    else $error("%m: dma_grant_bound");
+
+    dma_wait_formal :
+    assert property (@(posedge clk_i) !rst_ni || dma_wait_q <= 3'd3)
+    else $error("%m: dma_wait_formal");
+
+    for (genvar p = 0; p < PATHS; p++) begin : g_path
+      dma_path_bound :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          not ((d_path_hit[p][b] && !d_path_win[p][b]) [* 8]))
+      else $error("%m: dma_path_bound");
+
+      dma_path_formal :
+      assert property (@(posedge clk_i) !rst_ni || path_wait_q[p] <= 4'd7)
+      else $error("%m: dma_path_formal");
+    end
+  end
 
   `SY_ASSERT_NEVER(two_winners,
                    (s_win & v_win) != '0 || (s_win & d_win) != '0 || (v_win & d_win) != '0)
   `SY_ASSERT_NEVER(grant_in_merge, (busy & (s_win | v_win | d_win)) != '0)
   `SY_ASSERT(scalar_in_range, s_req_i.req |-> s_req_i.addr < XLEN'(DTCM_BYTES))
-  `SY_ASSERT(scalar_aligned, s_req_i.req |-> s_req_i.addr[1:0] == 2'b00)
-  `SY_ASSERT(dma_in_range, dma_req_i.req |-> dma_req_i.addr < XLEN'(DTCM_BYTES))
-  `SY_ASSERT(dma_beat_aligned, dma_req_i.req |-> dma_req_i.addr[$clog2(DMA_STRB_W)-1:0] == '0)
-  `SY_ASSERT(dma_request_held, dma_req_i.req && !dma_gnt_o |=> dma_req_i.req && $stable(dma_req_i))
-  `SY_ASSERT_KNOWN(requests_known, {s_req_i.req, dma_req_i.req, v_req_i})
+  `SY_ASSERT(scalar_bytes_from_address,
+             s_req_i.req |-> (s_req_i.be & ((4'b0001 << s_req_i.addr[1:0]) - 4'b0001)) == '0)
+  `SY_ASSERT(dma_write_is_write, dma_wr_req_i.req |-> dma_wr_req_i.we)
+  `SY_ASSERT(dma_read_is_read, dma_rd_req_i.req |-> !dma_rd_req_i.we)
+  `SY_ASSERT(dma_write_in_range, dma_wr_req_i.req |-> dma_wr_req_i.addr < XLEN'(DTCM_BYTES))
+  `SY_ASSERT(dma_read_in_range, dma_rd_req_i.req |-> dma_rd_req_i.addr < XLEN'(DTCM_BYTES))
+  `SY_ASSERT(dma_write_aligned, dma_wr_req_i.req |-> dma_wr_req_i.addr[$clog2(DMA_STRB_W)
+                                -1:0] == '0)
+  `SY_ASSERT(dma_read_aligned, dma_rd_req_i.req |-> dma_rd_req_i.addr[$clog2(DMA_STRB_W)-1:0] == '0)
+  `SY_ASSERT(dma_write_held, dma_wr_req_i.req && !dma_wr_gnt_o |=> dma_wr_req_i.req && $stable
+                             (dma_wr_req_i))
+  `SY_ASSERT(dma_read_held, dma_rd_req_i.req && !dma_rd_gnt_o |=> dma_rd_req_i.req && $stable
+                            (dma_rd_req_i))
+  `SY_ASSERT_KNOWN(requests_known, {s_req_i.req, dma_wr_req_i.req, dma_rd_req_i.req, v_req_i})
+  `SY_COVER(dma_paths_together, dma_wr_gnt_o && dma_rd_gnt_o)
+  `SY_COVER(dma_paths_contend, (d_path_hit[WR] & d_path_hit[RD]) != '0)
 `endif
 
 endmodule

@@ -160,35 +160,79 @@ module sy_vlsu
     end
   end
 
+  // V1 PACKET STATE
+  logic                  v1_valid_q;
+  logic [     N_VLS-1:0] slot_pend_q;
+  logic [     N_VLS-1:0] slot_pend_d;
+  logic [     N_VLS-1:0] slot_store_q;
+  logic [   VREG_AW-1:0] slot_vd_q      [     N_VLS];
+  logic                  first_q;
+  logic [     N_VLS-1:0] slot_strided_q;
+  logic [    ADDR_W-1:0] slot_base_q    [     N_VLS];
+  logic [    ADDR_W-1:0] slot_stride_q  [     N_VLS];
+  logic [           1:0] slot_size_q    [     N_VLS];
+  logic [     SEQ_W-1:0] v1_seq_q;
+  logic [DTCM_BANKS-1:0] c_bank_q       [     N_VLS];
+  logic [     ROW_W-1:0] c_row_q        [     N_VLS] [DTCM_BANKS];
+  logic [    STRIPE-1:0] c_be_q         [     N_VLS];
+  logic [     POS_W-1:0] c_pos_q        [     N_VLS];
+  logic [      VLEN-1:0] sdata_q        [     N_VLS];
+
+  // strided engine and its current selection, which still counts as pending
+  logic                  eng_slot_q;
+  logic [    VBYTES-1:0] eng_pend_q;
+  logic [    ADDR_W-1:0] eng_addr_q     [    VBYTES];
+  logic [    VBYTES-1:0] eng_sel_q;
+  logic [DTCM_BANKS-1:0] eng_req_q;
+  logic [     ROW_W-1:0] eng_row_q      [DTCM_BANKS];
+  logic                  eng_last_q;
+  logic                  eng_load;
+  logic                  eng_slot_d;
+
+  logic                  issue;
+  logic [     N_VLS-1:0] active;
+  logic                  second;
+  logic                  cycle_gnt;
+  logic                  finish;
+  logic                  eng_on;
+  logic [     N_VLS-1:0] slot_done;
+
   // STRIDED ADDRESS EXPANSION
   // Byte j of the vector sits at base + (j >> e) * stride + (j mod 2^e). The
   // element products come from 2^LO_W small multiples, shifted for the high part.
-  logic              expand_from_issue;
-  logic              expand_slot;
-  logic [ADDR_W-1:0] expand_base;
-  logic [ADDR_W-1:0] expand_stride;
-  logic [       1:0] expand_size;
-  logic [ADDR_W-1:0] low_product       [  LO_N];
-  logic [ADDR_W-1:0] high_base         [  HI_N];
-  logic [ADDR_W-1:0] elem_addr         [VBYTES];
-  logic [ADDR_W-1:0] byte_addr         [VBYTES];
+  logic                  chain_ready;
+  logic                  issue_slot;
+  logic                  issue_strided;
+  logic                  expand_slot;
+  logic [    ADDR_W-1:0] expand_base;
+  logic [    ADDR_W-1:0] expand_stride;
+  logic [           1:0] expand_size;
+  logic [    ADDR_W-1:0] low_product    [      LO_N];
+  logic [    ADDR_W-1:0] high_base      [      HI_N];
+  logic [    ADDR_W-1:0] elem_addr      [    VBYTES];
+  logic [    ADDR_W-1:0] byte_addr      [    VBYTES];
 
-  logic [ N_VLS-1:0] slot_strided_q;
-  logic [ADDR_W-1:0] slot_base_q       [ N_VLS];
-  logic [ADDR_W-1:0] slot_stride_q     [ N_VLS];
-  logic [       1:0] slot_size_q       [ N_VLS];
-
+  // The expansion works on the first strided op at issue, or on the second
+  // strided op of the packet in V1 while the first one runs. The choice comes
+  // from flops, so the bank grant never reaches the expansion.
   always_comb begin
-    if (expand_from_issue) begin
-      expand_base   = op_i[expand_slot].s0[ADDR_W-1:0];
-      expand_stride = op_i[expand_slot].s1[ADDR_W-1:0];
-      expand_size   = op_i[expand_slot].op.body[9:8];
-    end else begin
+    issue_slot = issue_first;
+    if (!(is_live[issue_first] && is_strided[issue_first])) begin
+      issue_slot = !issue_first;
+    end
+    expand_slot = chain_ready ? !eng_slot_q : issue_slot;
+    if (chain_ready) begin
       expand_base   = slot_base_q[expand_slot];
       expand_stride = slot_stride_q[expand_slot];
       expand_size   = slot_size_q[expand_slot];
+    end else begin
+      expand_base   = op_i[expand_slot].s0[ADDR_W-1:0];
+      expand_stride = op_i[expand_slot].s1[ADDR_W-1:0];
+      expand_size   = op_i[expand_slot].op.body[9:8];
     end
   end
+
+  assign issue_strided = (is_live[0] && is_strided[0]) || (is_live[1] && is_strided[1]);
 
   for (genvar i = 0; i < LO_N; i++) begin : g_low_product
     assign low_product[i] = ADDR_W'(i) * expand_stride;
@@ -212,36 +256,6 @@ module sy_vlsu
     end
   end
 
-  // V1 PACKET STATE
-  logic                  v1_valid_q;
-  logic [     N_VLS-1:0] slot_pend_q;
-  logic [     N_VLS-1:0] slot_pend_d;
-  logic [     N_VLS-1:0] slot_store_q;
-  logic [   VREG_AW-1:0] slot_vd_q    [ N_VLS];
-  logic                  first_q;
-  logic [     SEQ_W-1:0] v1_seq_q;
-  logic [DTCM_BANKS-1:0] c_bank_q     [ N_VLS];
-  logic [     ROW_W-1:0] c_row_q      [ N_VLS] [DTCM_BANKS];
-  logic [    STRIPE-1:0] c_be_q       [ N_VLS];
-  logic [     POS_W-1:0] c_pos_q      [ N_VLS];
-  logic [      VLEN-1:0] sdata_q      [ N_VLS];
-
-  // strided engine, one slot at a time
-  logic                  eng_slot_q;
-  logic [    VBYTES-1:0] eng_pend_q;
-  logic [    ADDR_W-1:0] eng_addr_q   [VBYTES];
-  logic                  eng_load;
-  logic                  eng_slot_d;
-
-  logic                  issue;
-  logic [     N_VLS-1:0] active;
-  logic                  second;
-  logic                  cycle_gnt;
-  logic                  finish;
-  logic                  eng_on;
-  logic                  eng_last;
-  logic [     N_VLS-1:0] slot_done;
-
   assign issue  = issue_i && ready_o;
   assign second = !first_q;
 
@@ -258,42 +272,61 @@ module sy_vlsu
 
   assign eng_on = active[eng_slot_q] && slot_strided_q[eng_slot_q];
 
+  assign chain_ready = slot_pend_q[eng_slot_q] && slot_strided_q[eng_slot_q] &&
+      slot_pend_q[!eng_slot_q] && slot_strided_q[!eng_slot_q];
+
   // STRIDED ROW SELECTION
   // Each bank serves the row of its oldest pending byte, and every other
-  // pending byte of that row goes along.
-  logic [     SEL_W-1:0] eng_bank    [    VBYTES];
-  logic [     ROW_W-1:0] eng_row     [    VBYTES];
-  logic [     POS_W-1:0] eng_pos     [    VBYTES];
-  logic [    VBYTES-1:0] eng_hit     [DTCM_BANKS];
-  logic [    VBYTES-1:0] eng_oldest  [DTCM_BANKS];
-  logic [     ROW_W-1:0] eng_bank_row[DTCM_BANKS];
-  logic [DTCM_BANKS-1:0] eng_req;
-  logic [    VBYTES-1:0] eng_sel;
+  // pending byte of that row goes along. The selection is made a cycle ahead
+  // and registered, so the bank stage drives rows and store data from flops.
+  // It starts from the fresh expansion, or from the bytes the current cycle
+  // leaves when the running op has more rows to go.
+  logic                  pick_next;
+  logic [    ADDR_W-1:0] pick_addr    [    VBYTES];
+  logic [    VBYTES-1:0] pick_pend;
+  logic [     SEL_W-1:0] pick_bank    [    VBYTES];
+  logic [     ROW_W-1:0] pick_row     [    VBYTES];
+  logic [    VBYTES-1:0] pick_hit     [DTCM_BANKS];
+  logic [    VBYTES-1:0] pick_oldest  [DTCM_BANKS];
+  logic [     ROW_W-1:0] pick_bank_row[DTCM_BANKS];
+  logic [DTCM_BANKS-1:0] pick_req;
+  logic [    VBYTES-1:0] pick_sel;
+  logic                  pick_last;
 
-  for (genvar j = 0; j < VBYTES; j++) begin : g_eng_byte
-    assign eng_bank[j] = eng_addr_q[j][OFF_W+:SEL_W];
-    assign eng_row[j]  = eng_addr_q[j][POS_W+:ROW_W];
-    assign eng_pos[j]  = eng_addr_q[j][POS_W-1:0];
-    assign eng_sel[j]  = eng_pend_q[j] && (eng_row[j] == eng_bank_row[eng_bank[j]]);
+  assign pick_next = eng_on && !eng_last_q;
+  assign pick_pend = pick_next ? eng_pend_q & ~eng_sel_q : '1;
+
+  for (genvar j = 0; j < VBYTES; j++) begin : g_pick_byte
+    assign pick_addr[j] = pick_next ? eng_addr_q[j] : byte_addr[j];
+    assign pick_bank[j] = pick_addr[j][OFF_W+:SEL_W];
+    assign pick_row[j]  = pick_addr[j][POS_W+:ROW_W];
+    assign pick_sel[j]  = pick_pend[j] && (pick_row[j] == pick_bank_row[pick_bank[j]]);
   end
 
-  for (genvar b = 0; b < DTCM_BANKS; b++) begin : g_eng_bank
+  for (genvar b = 0; b < DTCM_BANKS; b++) begin : g_pick_bank
     for (genvar j = 0; j < VBYTES; j++) begin : g_hit
-      assign eng_hit[b][j] = eng_pend_q[j] && (eng_bank[j] == SEL_W'(b));
+      assign pick_hit[b][j] = pick_pend[j] && (pick_bank[j] == SEL_W'(b));
     end
 
-    assign eng_oldest[b] = eng_hit[b] & (~eng_hit[b] + VBYTES'(1));
-    assign eng_req[b] = eng_on && (eng_hit[b] != '0);
+    assign pick_oldest[b] = pick_hit[b] & (~pick_hit[b] + VBYTES'(1));
+    assign pick_req[b] = pick_hit[b] != '0;
 
     always_comb begin
-      eng_bank_row[b] = '0;
+      pick_bank_row[b] = '0;
       for (int j = 0; j < VBYTES; j++) begin
-        eng_bank_row[b] |= eng_oldest[b][j] ? eng_row[j] : '0;
+        pick_bank_row[b] |= pick_oldest[b][j] ? pick_row[j] : '0;
       end
     end
   end
 
-  assign eng_last = (eng_pend_q & ~eng_sel) == '0;
+  assign pick_last = (pick_pend & ~pick_sel) == '0;
+
+  // current selection
+  logic [POS_W-1:0] eng_pos[VBYTES];
+
+  for (genvar j = 0; j < VBYTES; j++) begin : g_eng_byte
+    assign eng_pos[j] = eng_addr_q[j][POS_W-1:0];
+  end
 
   // STRIDED STORE SCATTER
   vbytes_t              eng_data;
@@ -307,7 +340,7 @@ module sy_vlsu
       logic [VBYTES-1:0] match;
       logic [       8:0] picked;
       for (int j = 0; j < VBYTES; j++) begin
-        match[j] = eng_sel[j] && (eng_pos[j] == POS_W'(t));
+        match[j] = eng_sel_q[j] && (eng_pos[j] == POS_W'(t));
       end
       picked       = last_match(match, eng_data);
       eng_be[t]    = picked[8];
@@ -330,9 +363,9 @@ module sy_vlsu
     end
 
     always_comb begin
-      v_req_o[b]   = c_req != '0 || eng_req[b];
+      v_req_o[b]   = c_req != '0 || (eng_on && eng_req_q[b]);
       v_we_o[b]    = slot_store_q[eng_slot_q];
-      v_row_o[b]   = eng_bank_row[b];
+      v_row_o[b]   = eng_row_q[b];
       v_wdata_o[b] = eng_wdata[b*BANK_BYTES+:BANK_BYTES];
       v_be_o[b]    = eng_be[b*BANK_BYTES+:BANK_BYTES];
       for (int k = 0; k < N_VLS; k++) begin
@@ -354,7 +387,7 @@ module sy_vlsu
 
   for (genvar k = 0; k < N_VLS; k++) begin : g_done
     assign slot_done[k] = cycle_gnt && active[k] &&
-        (!slot_strided_q[k] || (eng_slot_q == 1'(k) && eng_last));
+        (!slot_strided_q[k] || (eng_slot_q == 1'(k) && eng_last_q));
   end
 
   assign slot_pend_d = slot_pend_q & ~slot_done;
@@ -363,29 +396,8 @@ module sy_vlsu
 
   // The engine takes the first strided slot at issue, and the other slot's
   // strided op as soon as its own finishes.
-  always_comb begin
-    expand_from_issue = issue;
-    expand_slot       = issue_first;
-    eng_load          = 1'b0;
-    eng_slot_d        = eng_slot_q;
-    if (issue) begin
-      if (is_live[issue_first] && is_strided[issue_first]) begin
-        expand_slot = issue_first;
-        eng_load    = 1'b1;
-      end else if (is_live[!issue_first] && is_strided[!issue_first]) begin
-        expand_slot = !issue_first;
-        eng_load    = 1'b1;
-      end
-      eng_slot_d = expand_slot;
-    end else begin
-      expand_slot = !eng_slot_q;
-      if (slot_done[eng_slot_q] && slot_strided_q[eng_slot_q] && slot_pend_d[!eng_slot_q] &&
-          slot_strided_q[!eng_slot_q]) begin
-        eng_load   = 1'b1;
-        eng_slot_d = !eng_slot_q;
-      end
-    end
-  end
+  assign eng_load = chain_ready ? slot_done[eng_slot_q] : issue && issue_strided;
+  assign eng_slot_d = eng_load ? expand_slot : eng_slot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -396,6 +408,9 @@ module sy_vlsu
       first_q        <= 1'b0;
       eng_slot_q     <= 1'b0;
       eng_pend_q     <= '0;
+      eng_sel_q      <= '0;
+      eng_req_q      <= '0;
+      eng_last_q     <= 1'b0;
     end else begin
       if (issue) begin
         v1_valid_q     <= is_live != '0;
@@ -410,10 +425,11 @@ module sy_vlsu
         slot_pend_q <= slot_pend_d;
       end
       eng_slot_q <= eng_slot_d;
-      if (eng_load) begin
-        eng_pend_q <= '1;
-      end else if (cycle_gnt && eng_on) begin
-        eng_pend_q <= eng_pend_q & ~eng_sel;
+      if (eng_load || (cycle_gnt && pick_next)) begin
+        eng_pend_q <= pick_pend;
+        eng_sel_q  <= pick_sel;
+        eng_req_q  <= pick_req;
+        eng_last_q <= pick_last;
       end
     end
   end
@@ -435,6 +451,9 @@ module sy_vlsu
     end
     if (eng_load) begin
       eng_addr_q <= byte_addr;
+    end
+    if (eng_load || (cycle_gnt && pick_next)) begin
+      eng_row_q <= pick_bank_row;
     end
   end
 
@@ -473,7 +492,7 @@ module sy_vlsu
       v2_seq_q     <= v1_seq_q;
     end
     if (cycle_gnt && eng_on && !slot_store_q[eng_slot_q]) begin
-      v2_sel_q  <= eng_sel;
+      v2_sel_q  <= eng_sel_q;
       v2_epos_q <= eng_pos;
     end
   end
@@ -568,11 +587,12 @@ module sy_vlsu
   `SY_ASSERT_NEVER(pending_without_packet, !v1_valid_q && slot_pend_q != '0)
   `SY_ASSERT_NEVER(engine_on_contiguous, eng_on && !slot_strided_q[eng_slot_q])
   `SY_ASSERT_NEVER(strided_shares_cycle, active == '1 && slot_strided_q != '0)
-  `SY_ASSERT(strided_has_request, eng_on |-> eng_req != '0)
+  `SY_ASSERT(strided_has_request, eng_on |-> eng_req_q != '0)
+  `SY_ASSERT(selection_pending, eng_on |-> (eng_sel_q & ~eng_pend_q) == '0 && eng_sel_q != '0)
   `SY_ASSERT(packet_requests_held, v1_valid_q && !cycle_gnt |=> $stable(v_req_o))
   `SY_ASSERT_KNOWN(issue_known, issue_i)
   `SY_ASSERT_KNOWN(grant_known, v_gnt_i)
-  `SY_COVER(strided_multi_cycle, eng_on && cycle_gnt && !eng_last)
+  `SY_COVER(strided_multi_cycle, eng_on && cycle_gnt && !eng_last_q)
   `SY_COVER(slots_serialized, v1_valid_q && slot_pend_q == '1 && active != '1)
 `endif
 

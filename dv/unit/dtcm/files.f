@@ -10,3 +10,5 @@
 ../../../rtl/mem/sy_tcm_bank.sv
 ../../../rtl/mem/sy_dtcm.sv
 ../../../rtl/mem/sy_vlsu.sv
+../../../rtl/mem/sy_dma_fifo.sv
+../../../rtl/mem/sy_dma_slave.sv
