@@ -6,6 +6,10 @@ common/sy_ram_sp.sv
 common/sy_rst_sync.sv
 common/sy_sync.sv
 
+fetch/sy_fetch_align.sv
+fetch/sy_fetch_itcm.sv
+fetch/sy_fetch_loop.sv
+fetch/sy_fetch_pa.sv
 fetch/sy_fetch.sv
 fetch/sy_loop_buffer.sv
 

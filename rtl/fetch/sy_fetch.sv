@@ -1,0 +1,428 @@
+// Instruction fetch front end with the ITCM, the fetch buffer and the vector-table side buffer.
+`include "sy_assert.svh"
+
+module sy_fetch
+  import sy_pkg::*;
+#(
+    parameter int unsigned ISSUE_W    = 4,
+    parameter int unsigned ITCM_BYTES = 32768
+) (
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    // to decode
+    output fetch_pkt_t                   pkt_o,
+    input  logic                         pkt_ready_i,
+    // from EX1 and control
+    input  commit_t                      commit_i,
+    input  loop_state_t                  loop_state_i,
+    input  redirect_t                    redirect_i,
+    input  logic                         ex_valid_i,
+    input  logic        [     SEQ_W-1:0] ex_seq_i,
+    output logic                         dly_ok_o,
+    // side buffer for the vector table
+    input  logic                         vec_req_i,
+    input  logic        [      XLEN-1:0] vec_addr_i,
+    output logic                         vec_ready_o,
+    output fetch_pkt_t                   vec_pkt_o,
+    // DMA into the ITCM
+    input  dma_req_t                     itcm_dma_req_i,
+    output logic                         itcm_dma_gnt_o,
+    output logic                         itcm_dma_rvalid_o,
+    output logic        [DMA_DATA_W-1:0] itcm_dma_rdata_o,
+    output logic                         idle_o
+);
+
+  localparam int unsigned LINE_W = ISSUE_W * OP_W;
+  localparam int unsigned LINE_SHIFT = $clog2(ISSUE_W * OP_BYTES);
+  localparam int unsigned LINE_AW = $clog2(ITCM_BYTES) - LINE_SHIFT;
+  localparam int unsigned OFF_W = $clog2(ISSUE_W);
+  localparam int unsigned CNT_W = $clog2(ISSUE_W + 1);
+  localparam int unsigned FB_LINES = 8;
+  localparam int unsigned FB_AW = $clog2(FB_LINES);
+  localparam int unsigned KEEP_LINES = 3;  // enough for the delay packets still to leave PA
+
+  if (ISSUE_W < 4 || ISSUE_W > MAX_ISSUE_W || 2 ** OFF_W != ISSUE_W || 2 ** $clog2(
+          ITCM_BYTES
+      ) != ITCM_BYTES) begin : g_bad_parameters
+    $fatal(1, "sy_fetch: ISSUE_W %0d or ITCM_BYTES %0d not supported", ISSUE_W, ITCM_BYTES);
+  end
+
+  // RUN STATE
+  logic run_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= 1'b0;
+    end else if (redirect_i.valid) begin
+      run_q <= !redirect_i.halt;
+    end
+  end
+
+  // PACKET ASSEMBLY
+  logic [FB_LINES-1:0][LINE_AW-1:0] fb_tag_q;
+  logic [FB_LINES-1:0]              fb_data_valid_q;
+  logic [FB_LINES-1:0][ LINE_W-1:0] fb_data_q;
+  logic [   FB_AW-1:0]              fb_head_q;
+  logic [     FB_AW:0]              fb_count_q;
+  logic [ LINE_AW-1:0]              fetch_line_q;
+  logic [     FB_AW:0]              pop;
+  logic                             resteer;
+  logic [ LINE_AW-1:0]              resteer_line;
+  logic                             target_fetch;
+  logic [ LINE_AW-1:0]              target_line;
+  logic [         1:0]              follow_ok;
+  logic [         1:0][LINE_AW-1:0] follow_end;
+  logic [         1:0][LINE_AW-1:0] follow_start;
+  logic                             dma_write;
+  logic [    XLEN-1:0]              vec_next_pc;
+  logic                             vec_branch_q;
+  logic [   SEQ_W-1:0]              vec_seq;
+  logic                             pa_empty;
+
+  sy_fetch_pa #(
+      .ISSUE_W   (ISSUE_W),
+      .ITCM_BYTES(ITCM_BYTES),
+      .FB_LINES  (FB_LINES)
+  ) u_pa (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .fb_tag_i       (fb_tag_q),
+      .fb_data_valid_i(fb_data_valid_q),
+      .fb_data_i      (fb_data_q),
+      .fb_head_i      (fb_head_q),
+      .fb_count_i     (fb_count_q),
+      .fetch_line_i   (fetch_line_q),
+      .run_i          (run_q),
+      .pop_o          (pop),
+      .resteer_o      (resteer),
+      .resteer_line_o (resteer_line),
+      .target_fetch_o (target_fetch),
+      .target_line_o  (target_line),
+      .follow_ok_o    (follow_ok),
+      .follow_end_o   (follow_end),
+      .follow_start_o (follow_start),
+      .lb_inval_i     (dma_write),
+      .vec_next_pc_i  (vec_next_pc),
+      .vec_branch_i   (vec_branch_q),
+      .vec_seq_o      (vec_seq),
+      .pkt_o          (pkt_o),
+      .pkt_ready_i    (pkt_ready_i),
+      .commit_i       (commit_i),
+      .loop_state_i   (loop_state_i),
+      .redirect_i     (redirect_i),
+      .ex_valid_i     (ex_valid_i),
+      .ex_seq_i       (ex_seq_i),
+      .dly_ok_o       (dly_ok_o),
+      .empty_o        (pa_empty)
+  );
+
+  // F0 REQUEST
+  // A taken branch target enters the line select last, because it arrives
+  // late from the EX1 commit decision.
+  logic               jump;
+  logic [LINE_AW-1:0] jump_line;
+  logic               target_now;
+  logic               flush;
+  logic               truncate;
+  logic               vec_pend_q;
+  logic [   XLEN-1:0] vec_addr_q;
+  logic               seq_room;
+  logic               early_req;
+  logic [LINE_AW-1:0] early_line;
+  logic               early_to_buffer;
+  logic               fetch_req;
+  logic [LINE_AW-1:0] fetch_line;
+  logic               fetch_to_buffer;
+  logic               fetch_gnt;
+
+  assign target_now = target_fetch && !redirect_i.valid;
+  assign flush      = redirect_i.valid || (resteer && !target_fetch);
+  assign truncate   = target_now;
+  assign seq_room   = fb_count_q <= (FB_AW + 1)'(FB_LINES - 2);
+
+  always_comb begin
+    jump      = 1'b0;
+    jump_line = resteer_line;
+    if (redirect_i.valid) begin
+      jump = !redirect_i.halt;
+      jump_line = redirect_i.vec ? vec_next_pc[LINE_SHIFT+:LINE_AW] :
+                                   redirect_i.pc[LINE_SHIFT+:LINE_AW];
+    end else if (resteer) begin
+      jump = 1'b1;
+    end
+  end
+
+  always_comb begin
+    early_req       = 1'b0;
+    early_line      = fetch_line_q;
+    early_to_buffer = 1'b0;
+    if (jump) begin
+      early_req       = 1'b1;
+      early_line      = jump_line;
+      early_to_buffer = 1'b1;
+    end else if (vec_pend_q && !redirect_i.valid) begin
+      early_req  = 1'b1;
+      early_line = vec_addr_q[LINE_SHIFT+:LINE_AW];
+    end else if (run_q && !redirect_i.valid && seq_room) begin
+      early_req       = 1'b1;
+      early_to_buffer = 1'b1;
+    end
+  end
+
+  assign fetch_req       = target_now || early_req;
+  assign fetch_line      = target_now ? target_line : early_line;
+  assign fetch_to_buffer = target_now || early_to_buffer;
+
+  // ITCM
+  logic [LINE_W-1:0] first_line;
+  logic [LINE_W-1:0] second_line;
+
+  sy_fetch_itcm #(
+      .ISSUE_W   (ISSUE_W),
+      .ITCM_BYTES(ITCM_BYTES)
+  ) u_itcm (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .fetch_req_i  (fetch_req),
+      .fetch_line_i (fetch_line),
+      .fetch_gnt_o  (fetch_gnt),
+      .first_line_o (first_line),
+      .second_line_o(second_line),
+      .dma_req_i    (itcm_dma_req_i),
+      .dma_gnt_o    (itcm_dma_gnt_o),
+      .dma_rvalid_o (itcm_dma_rvalid_o),
+      .dma_rdata_o  (itcm_dma_rdata_o),
+      .dma_write_o  (dma_write)
+  );
+
+  // BACK-EDGE FOLLOWING
+  // Without the body in the loop buffer, F0 jumps to the start lines once the
+  // end line and the line after it are requested, then leaves the next pass
+  // to the buffer.
+  logic [        1:0] followed_q;
+  logic [        1:0] follow_now;
+  logic [LINE_AW-1:0] line_after;
+
+  always_comb begin
+    follow_now = '0;
+    line_after = fetch_line + LINE_AW'(2);
+    for (int n = 1; n >= 0; n--) begin
+      if (follow_ok[n] && !followed_q[n] &&
+          (fetch_line == follow_end[n] || fetch_line == follow_end[n] + LINE_AW'(1))) begin
+        follow_now = '0;
+        follow_now[n] = 1'b1;
+        line_after = follow_start[n];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      followed_q <= '0;
+    end else if (redirect_i.valid) begin
+      followed_q <= '0;
+    end else begin
+      followed_q <= (followed_q | (follow_now & {2{fetch_gnt && fetch_to_buffer}})) & follow_ok;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_line_q <= '0;
+    end else if (fetch_gnt && fetch_to_buffer) begin
+      fetch_line_q <= line_after;
+    end else if (target_now) begin
+      fetch_line_q <= target_line;
+    end else if (jump) begin
+      fetch_line_q <= jump_line;
+    end
+  end
+
+  // FETCH BUFFER
+  logic [   FB_AW-1:0] head_d;
+  logic [     FB_AW:0] count_base;
+  logic [     FB_AW:0] count_left;
+  logic [   FB_AW-1:0] tail;
+  logic                f1_buffer_q;
+  logic [   FB_AW-1:0] f1_entry_q;
+  logic [FB_LINES-1:0] f1_write;
+
+  assign head_d = fb_head_q + pop[FB_AW-1:0];
+  assign count_left = fb_count_q - pop;
+
+  always_comb begin
+    if (flush) begin
+      count_base = '0;
+    end else if (truncate && count_left > (FB_AW + 1)'(KEEP_LINES)) begin
+      count_base = (FB_AW + 1)'(KEEP_LINES);
+    end else begin
+      count_base = count_left;
+    end
+  end
+
+  assign tail = head_d + count_base[FB_AW-1:0];
+
+  // Returning data is dropped when its entry did not survive this cycle's
+  // pops, flush or truncation.
+  always_comb begin
+    for (int unsigned e = 0; e < FB_LINES; e++) begin
+      logic [FB_AW-1:0] rel;
+      rel = FB_AW'(e) - head_d;
+      f1_write[e] = f1_buffer_q && (FB_AW + 1)'(rel) < count_base &&
+                    (FB_AW'(e) == f1_entry_q || FB_AW'(e) == f1_entry_q + FB_AW'(1));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fb_head_q       <= '0;
+      fb_count_q      <= '0;
+      fb_tag_q        <= '0;
+      fb_data_valid_q <= '0;
+      f1_buffer_q     <= 1'b0;
+      f1_entry_q      <= '0;
+    end else begin
+      fb_head_q   <= head_d;
+      fb_count_q  <= count_base + ((fetch_gnt && fetch_to_buffer) ? (FB_AW + 1)'(2) : '0);
+      f1_buffer_q <= fetch_gnt && fetch_to_buffer;
+      for (int unsigned e = 0; e < FB_LINES; e++) begin
+        if (f1_write[e]) begin
+          fb_data_valid_q[e] <= 1'b1;
+        end
+      end
+      if (fetch_gnt && fetch_to_buffer) begin
+        f1_entry_q                      <= tail;
+        fb_tag_q[tail]                  <= fetch_line;
+        fb_tag_q[tail+FB_AW'(1)]        <= fetch_line + LINE_AW'(1);
+        fb_data_valid_q[tail]           <= 1'b0;
+        fb_data_valid_q[tail+FB_AW'(1)] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned e = 0; e < FB_LINES; e++) begin
+      if (f1_write[e]) begin
+        fb_data_q[e] <= (FB_AW'(e) == f1_entry_q) ? first_line : second_line;
+      end
+    end
+  end
+
+  // SIDE BUFFER
+  logic               vec_have_q;
+  logic               f1_vec_q;
+  logic [LINE_AW-1:0] f1_vec_line_q;
+  logic               vec_new;
+  logic               vec_issue;
+  logic               vec_arrive;
+  op_t  [ISSUE_W-1:0] vec_ops;
+  logic [ISSUE_W-1:0] vec_valid;
+  logic [  CNT_W-1:0] vec_count;
+  // The first vector-table packet may run into the next entry's line, so
+  // both lines are read and the crossing flag is not needed.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic               vec_cross;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic               vec_long;
+  op_t  [ISSUE_W-1:0] vec_ops_q;
+  logic [  CNT_W-1:0] vec_count_q;
+  logic               vec_long_q;
+
+  sy_fetch_align #(
+      .ISSUE_W(ISSUE_W)
+  ) u_vec_align (
+      .lines_i ({second_line, first_line}),
+      .offset_i(vec_addr_q[2+:OFF_W]),
+      .ops_o   (vec_ops),
+      .valid_o (vec_valid),
+      .count_o (vec_count),
+      .cross_o (vec_cross),
+      .long_o  (vec_long)
+  );
+
+  assign vec_new = vec_req_i &&
+                   (vec_addr_i != vec_addr_q || (!vec_pend_q && !f1_vec_q && !vec_have_q));
+  assign vec_issue = fetch_gnt && !fetch_to_buffer;
+  assign vec_arrive = f1_vec_q && f1_vec_line_q == vec_addr_q[LINE_SHIFT+:LINE_AW] && !vec_new;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vec_addr_q    <= '0;
+      vec_pend_q    <= 1'b0;
+      vec_have_q    <= 1'b0;
+      f1_vec_q      <= 1'b0;
+      f1_vec_line_q <= '0;
+      vec_branch_q  <= 1'b0;
+      vec_count_q   <= '0;
+      vec_long_q    <= 1'b0;
+    end else begin
+      f1_vec_q <= vec_issue;
+      if (vec_issue) begin
+        f1_vec_line_q <= fetch_line;
+      end
+
+      if (vec_new) begin
+        vec_addr_q <= vec_addr_i;
+        vec_pend_q <= 1'b1;
+        vec_have_q <= 1'b0;
+      end else if (vec_issue) begin
+        vec_pend_q <= 1'b0;
+      end else if (f1_vec_q && !vec_arrive) begin
+        vec_pend_q <= 1'b1;
+      end
+
+      if (vec_arrive) begin
+        vec_have_q   <= !dma_write;
+        vec_count_q  <= vec_count;
+        vec_long_q   <= vec_long;
+        vec_branch_q <= 1'b0;
+        for (int unsigned k = 0; k < ISSUE_W; k++) begin
+          if (vec_valid[k] && vec_ops[k].cls == CLS_CTL &&
+              (vec_ops[k].major == MJ_B || vec_ops[k].major == MJ_BREG)) begin
+            vec_branch_q <= 1'b1;
+          end
+        end
+      end else if (dma_write || (redirect_i.valid && redirect_i.vec)) begin
+        vec_have_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (vec_arrive) begin
+      vec_ops_q <= vec_ops;
+    end
+  end
+
+  assign vec_next_pc = vec_addr_q + {{(XLEN - CNT_W - 2) {1'b0}}, vec_count_q, 2'b00};
+  assign vec_ready_o = vec_have_q && vec_req_i && vec_addr_i == vec_addr_q;
+
+  always_comb begin
+    vec_pkt_o       = '0;
+    vec_pkt_o.valid = vec_have_q;
+    vec_pkt_o.ops   = (MAX_ISSUE_W * OP_W)'(vec_ops_q);
+    for (int unsigned k = 0; k < ISSUE_W; k++) begin
+      vec_pkt_o.op_valid[k] = CNT_W'(k) < vec_count_q;
+    end
+    vec_pkt_o.pc      = vec_addr_q;
+    vec_pkt_o.next_pc = vec_next_pc;
+    vec_pkt_o.exc     = vec_long_q;
+    vec_pkt_o.cause   = vec_long_q ? EXC_ILLEGAL : EXC_NONE;
+    vec_pkt_o.seq     = vec_seq;
+  end
+
+  assign idle_o = !run_q && !f1_buffer_q && !f1_vec_q && pa_empty;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  `SY_ASSERT_KNOWN(control_known, {run_q, fb_count_q, fb_head_q, fetch_req})
+  `SY_ASSERT(buffer_in_range, fb_count_q <= (FB_AW + 1)'(FB_LINES))
+  `SY_ASSERT(room_for_pair,
+             fetch_gnt && fetch_to_buffer |-> count_base <= (FB_AW + 1)'(FB_LINES - 2))
+  `SY_ASSERT(vec_held, vec_ready_o && !redirect_i.valid |=> !vec_have_q || $stable(vec_ops_q))
+  `SY_ASSERT(vec_taken_when_ready, redirect_i.valid && redirect_i.vec |-> vec_have_q)
+  `SY_ASSERT(vec_table_aligned, vec_req_i |-> vec_addr_i[LINE_SHIFT-1:0] == '0)
+  `SY_ASSERT_NEVER(idle_with_packet, idle_o && pkt_o.valid)
+`endif
+
+endmodule

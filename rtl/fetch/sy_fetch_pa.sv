@@ -1,0 +1,555 @@
+// Packet assembly stage and the packet queue in front of decode.
+`include "sy_assert.svh"
+
+module sy_fetch_pa
+  import sy_pkg::*;
+#(
+    parameter  int unsigned ISSUE_W    = 4,
+    parameter  int unsigned ITCM_BYTES = 32768,
+    parameter  int unsigned FB_LINES   = 8,
+    localparam int unsigned LINE_W     = ISSUE_W * OP_W,
+    localparam int unsigned LINE_SHIFT = $clog2(ISSUE_W * OP_BYTES),
+    localparam int unsigned LINE_AW    = $clog2(ITCM_BYTES) - LINE_SHIFT,
+    localparam int unsigned FB_AW      = $clog2(FB_LINES)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    // fetch buffer, in stream order from the head
+    input logic [FB_LINES-1:0][LINE_AW-1:0] fb_tag_i,
+    input logic [FB_LINES-1:0] fb_data_valid_i,
+    input logic [FB_LINES-1:0][LINE_W-1:0] fb_data_i,
+    input logic [FB_AW-1:0] fb_head_i,
+    input logic [FB_AW:0] fb_count_i,
+    input logic [LINE_AW-1:0] fetch_line_i,  // next line F0 fetches in sequence
+    input logic run_i,
+    output logic [FB_AW:0] pop_o,  // head lines the packet left behind
+    output logic resteer_o,  // refetch from resteer_line_o
+    output logic [LINE_AW-1:0] resteer_line_o,
+    output logic target_fetch_o,  // taken branch, target to F0 now
+    output logic [LINE_AW-1:0] target_line_o,
+    // back-edge hints for F0
+    output logic [1:0] follow_ok_o,
+    output logic [1:0][LINE_AW-1:0] follow_end_o,
+    output logic [1:0][LINE_AW-1:0] follow_start_o,
+    input logic lb_inval_i,  // DMA write into the ITCM
+    // side-buffer packet
+    input logic [XLEN-1:0] vec_next_pc_i,
+    input logic vec_branch_i,
+    output logic [SEQ_W-1:0] vec_seq_o,
+    // pipeline
+    output fetch_pkt_t pkt_o,
+    input logic pkt_ready_i,
+    input commit_t commit_i,
+    input loop_state_t loop_state_i,
+    // The halt bit is handled by the run state in sy_fetch.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input redirect_t redirect_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic ex_valid_i,
+    input logic [SEQ_W-1:0] ex_seq_i,
+    output logic dly_ok_o,
+    output logic empty_o
+);
+
+  localparam int unsigned PC_W = $clog2(ITCM_BYTES);
+  localparam int unsigned TAG_W = PC_W - 2;
+  localparam int unsigned OFF_W = $clog2(ISSUE_W);
+  localparam int unsigned CNT_W = $clog2(ISSUE_W + 1);
+  localparam int unsigned SP_W = LOOP_SLOT_W + 1;
+  localparam int unsigned Q_DEPTH = 3;  // PA register and two packets behind it
+  localparam int unsigned Q_W = 2;
+
+  // STATE
+  logic       [       XLEN-1:0] pc_q;
+  logic       [      SEQ_W-1:0] seq_q;
+  logic       [      SEQ_W-1:0] last_seq_q;
+  logic       [            1:0] dly_q;
+  logic       [            1:0] branch_left_q;
+  logic       [       XLEN-1:0] branch_target_q;
+  logic                         resteer_q;
+  fetch_pkt_t [    Q_DEPTH-1:0] queue_q;
+  logic       [        Q_W-1:0] queue_count_q;
+
+  logic                         capture_q;
+  logic       [LOOP_SLOT_W-1:0] capture_slot_q;
+  op_t        [    ISSUE_W-1:0] capture_ops_q;
+  logic       [      CNT_W-1:0] capture_count_q;
+  logic                         capture_long_q;
+  logic       [      TAG_W-1:0] capture_tag_q;
+
+  // FETCH BUFFER LOOKUP
+  logic       [    LINE_AW-1:0] pc_line;
+  logic       [      OFF_W-1:0] pc_offset;
+  logic                         found;
+  logic       [      FB_AW-1:0] hit_rel;
+  logic       [      FB_AW-1:0] entry0;
+  logic       [      FB_AW-1:0] entry1;
+  logic       [      FB_AW-1:0] entry2;
+  logic                         next_in_use;
+  logic                         next_tag_ok;
+  logic                         third_ok;
+
+  assign pc_line   = pc_q[LINE_SHIFT+:LINE_AW];
+  assign pc_offset = pc_q[2+:OFF_W];
+
+  // A line can sit in the buffer twice, for instance a kept line and the same
+  // line fetched as a branch target. The copy followed by its successor line
+  // wins, so a packet that crosses the line end finds both halves.
+  logic [FB_LINES-1:0] line_hit;
+  logic [FB_LINES-1:0] pair_hit;
+
+  always_comb begin
+    logic [FB_AW-1:0] phys;
+    logic [FB_AW-1:0] phys_next;
+    for (int unsigned r = 0; r < FB_LINES; r++) begin
+      phys = fb_head_i + FB_AW'(r);
+      phys_next = phys + FB_AW'(1);
+      line_hit[r] = (FB_AW + 1)'(r) < fb_count_i && fb_tag_i[phys] == pc_line;
+      pair_hit[r] = line_hit[r] && (FB_AW + 1)'(r + 1) < fb_count_i &&
+                    fb_tag_i[phys_next] == pc_line + LINE_AW'(1);
+    end
+  end
+
+  always_comb begin
+    found   = |line_hit;
+    hit_rel = '0;
+    for (int r = int'(FB_LINES) - 1; r >= 0; r--) begin
+      if (line_hit[r]) begin
+        hit_rel = FB_AW'(r);
+      end
+    end
+    if (|pair_hit) begin
+      for (int r = int'(FB_LINES) - 1; r >= 0; r--) begin
+        if (pair_hit[r]) begin
+          hit_rel = FB_AW'(r);
+        end
+      end
+    end
+  end
+
+  assign entry0 = fb_head_i + hit_rel;
+  assign entry1 = entry0 + FB_AW'(1);
+  assign entry2 = entry0 + FB_AW'(2);
+  assign next_in_use = (FB_AW + 1)'(hit_rel) + (FB_AW + 1)'(1) < fb_count_i;
+  assign next_tag_ok = fb_tag_i[entry1] == pc_line + LINE_AW'(1);
+  assign third_ok = (FB_AW + 1)'(hit_rel) + (FB_AW + 1)'(2) < fb_count_i &&
+                    fb_tag_i[entry2] == pc_line + LINE_AW'(2) &&
+                    fb_data_valid_i[entry1] && fb_data_valid_i[entry2];
+
+  op_t  [ISSUE_W-1:0] align_ops;
+  logic [ISSUE_W-1:0] align_valid;
+  logic [  CNT_W-1:0] align_count;
+  logic               align_cross;
+  logic               align_long;
+
+  sy_fetch_align #(
+      .ISSUE_W(ISSUE_W)
+  ) u_align (
+      .lines_i ({fb_data_i[entry1], fb_data_i[entry0]}),
+      .offset_i(pc_offset),
+      .ops_o   (align_ops),
+      .valid_o (align_valid),
+      .count_o (align_count),
+      .cross_o (align_cross),
+      .long_o  (align_long)
+  );
+
+  logic fifo_first_ok;
+  logic fifo_ok;
+
+  assign fifo_first_ok = found && fb_data_valid_i[entry0];
+  assign fifo_ok = fifo_first_ok &&
+                   (!align_cross || (next_in_use && next_tag_ok && fb_data_valid_i[entry1]));
+
+  // LOOP DECISIONS
+  logic [            1:0]           count_write;
+  logic [            1:0][XLEN-1:0] count_dec;
+  logic                             back;
+  logic [       XLEN-1:0]           back_pc;
+  logic                             end_packet;
+  logic                             loop_stall;
+  logic                             jump_in_body;
+  logic [       SP_W-1:0]           cur_slot;
+  logic                             in_region;
+  logic                             slot_free;
+  logic                             emit;
+  logic [            1:0]           eff_left;
+
+  // LOOP BUFFER
+  logic                             lb_valid;
+  op_t  [    ISSUE_W-1:0]           lb_ops;
+  logic [      CNT_W-1:0]           lb_count;
+  logic                             lb_long;
+  logic [      TAG_W-1:0]           lb_tag;
+  logic [LOOP_SLOT_W-1:0]           peek_slot;
+  logic                             peek_valid;
+  logic [      TAG_W-1:0]           peek_tag;
+  logic                             lb_hit;
+  logic                             inval;
+
+  assign peek_slot = cur_slot[LOOP_SLOT_W-1:0] + LOOP_SLOT_W'(1);
+
+  sy_loop_buffer #(
+      .ISSUE_W(ISSUE_W),
+      .TAG_W  (TAG_W)
+  ) u_loop_buffer (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .inval_i      (inval),
+      .write_i      (capture_q),
+      .write_slot_i (capture_slot_q),
+      .write_ops_i  (capture_ops_q),
+      .write_count_i(capture_count_q),
+      .write_long_i (capture_long_q),
+      .write_tag_i  (capture_tag_q),
+      .read_slot_i  (cur_slot[LOOP_SLOT_W-1:0]),
+      .read_valid_o (lb_valid),
+      .read_ops_o   (lb_ops),
+      .read_count_o (lb_count),
+      .read_long_o  (lb_long),
+      .read_tag_o   (lb_tag),
+      .peek_slot_i  (peek_slot),
+      .peek_valid_o (peek_valid),
+      .peek_tag_o   (peek_tag)
+  );
+
+  assign lb_hit = in_region && slot_free && lb_valid && lb_tag == pc_q[2+:TAG_W];
+
+  // PACKET SOURCE
+  op_t  [ISSUE_W-1:0] src_ops;
+  logic [ISSUE_W-1:0] src_valid;
+  logic [  CNT_W-1:0] src_count;
+  logic               src_long;
+  logic               avail;
+  logic [   XLEN-1:0] seq_pc;
+
+  always_comb begin
+    src_ops   = lb_hit ? lb_ops : align_ops;
+    src_count = lb_hit ? lb_count : align_count;
+    src_long  = lb_hit ? lb_long : align_long;
+    for (int unsigned k = 0; k < ISSUE_W; k++) begin
+      src_valid[k] = lb_hit ? CNT_W'(k) < lb_count : align_valid[k];
+    end
+  end
+
+  assign avail  = lb_hit || fifo_ok;
+  assign seq_pc = pc_q + {{(XLEN - CNT_W - 2) {1'b0}}, src_count, 2'b00};
+
+  // PRE-DECODE
+  op_t                ctl_op;
+  logic               has_ctl;
+  logic               is_branch;
+  logic               is_setup;
+  logic               setup_imm;
+  logic               setup_n;
+  logic [   XLEN-1:0] setup_start;
+  logic [   XLEN-1:0] setup_last;
+  logic [   XLEN-1:0] setup_count;
+  logic               is_loop_move;
+  logic               move_n;
+  logic [CREG_AW-1:0] move_creg;
+
+  always_comb begin
+    ctl_op  = '0;
+    has_ctl = 1'b0;
+    for (int unsigned k = 0; k < ISSUE_W; k++) begin
+      if (src_valid[k] && src_ops[k].cls == CLS_CTL) begin
+        ctl_op  = ctl_op | src_ops[k];
+        has_ctl = 1'b1;
+      end
+    end
+  end
+
+  assign is_branch = has_ctl && (ctl_op.major == MJ_B || ctl_op.major == MJ_BREG);
+  assign is_setup  = has_ctl && (ctl_op.major == MJ_LOOP || ctl_op.major == MJ_LOOPI);
+  assign setup_imm = ctl_op.major == MJ_LOOPI;
+  assign setup_n   = ctl_op.body[18];
+
+  always_comb begin
+    if (setup_imm) begin
+      setup_start = pc_q + {{(XLEN - 6) {1'b0}}, ctl_op.body[10:7], 2'b00};
+      setup_last  = setup_start + {{(XLEN - 9) {1'b0}}, ctl_op.body[6:0], 2'b00};
+      setup_count = {{(XLEN - 7) {1'b0}}, ctl_op.body[17:11]};
+    end else begin
+      setup_start = pc_q + {{(XLEN - 7) {1'b0}}, ctl_op.body[12:8], 2'b00};
+      setup_last  = setup_start + {{(XLEN - 10) {1'b0}}, ctl_op.body[7:0], 2'b00};
+      setup_count = '0;
+    end
+  end
+
+  assign move_creg = ctl_op.body[CREG_AW-1:0];
+  assign is_loop_move = has_ctl && ctl_op.major == MJ_MVC && ctl_op.body[18] &&
+                        move_creg >= CR_LC0 && move_creg <= CR_LE1;
+  assign move_n = move_creg >= CR_LC1;
+
+  // HARDWARE LOOPS
+  logic [ XLEN-1:0] branch_dest;
+  logic [SEQ_W-1:0] seq_base;
+  logic [ XLEN-1:0] restart_pc;
+
+  assign branch_dest = pc_q + {{(XLEN - 21) {ctl_op.body[18]}}, ctl_op.body, 2'b00};
+  assign seq_base    = (commit_i.valid ? commit_i.seq : last_seq_q) + SEQ_W'(1);
+  assign restart_pc  = redirect_i.vec ? vec_next_pc_i : redirect_i.pc;
+  assign vec_seq_o   = seq_base;
+
+  sy_fetch_loop #(
+      .ISSUE_W   (ISSUE_W),
+      .ITCM_BYTES(ITCM_BYTES)
+  ) u_loop (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .pc_i          (pc_q),
+      .seq_i         (seq_q),
+      .emit_i        (emit),
+      .branch_lands_i(eff_left == 2'd1),
+      .setup_i       (is_setup),
+      .setup_n_i     (setup_n),
+      .setup_imm_i   (setup_imm),
+      .setup_start_i (setup_start),
+      .setup_last_i  (setup_last),
+      .setup_count_i (setup_count),
+      .move_i        (is_loop_move),
+      .move_n_i      (move_n),
+      .jump_i        (has_ctl && ctl_op.major == MJ_B),
+      .jump_dest_i   (branch_dest),
+      .count_write_o (count_write),
+      .count_o       (count_dec),
+      .back_o        (back),
+      .back_pc_o     (back_pc),
+      .end_o         (end_packet),
+      .stall_o       (loop_stall),
+      .jump_in_body_o(jump_in_body),
+      .slot_o        (cur_slot),
+      .in_region_o   (in_region),
+      .slot_free_o   (slot_free),
+      .dma_write_i   (lb_inval_i),
+      .inval_o       (inval),
+      .follow_ok_o   (follow_ok_o),
+      .follow_end_o  (follow_end_o),
+      .follow_start_o(follow_start_o),
+      .commit_i      (commit_i),
+      .loop_state_i  (loop_state_i),
+      .flush_i       (redirect_i.valid),
+      .flush_vec_i   (redirect_i.vec),
+      .restart_pc_i  (restart_pc),
+      .restart_seq_i (seq_base)
+  );
+
+  // BRANCH REDIRECT
+  logic             branch_commit;
+  logic [SEQ_W-1:0] emitted_after;
+  logic [      1:0] remaining;
+  logic [ XLEN-1:0] eff_target;
+
+  assign branch_commit = commit_i.valid && commit_i.br_taken;
+  assign emitted_after = seq_q - commit_i.seq - SEQ_W'(1);
+  assign remaining = (emitted_after >= SEQ_W'(BR_DELAY)) ? 2'd0 : 2'(BR_DELAY) - emitted_after[1:0];
+  assign eff_left = branch_commit ? remaining : branch_left_q;
+  assign eff_target = branch_commit ? commit_i.br_target : branch_target_q;
+
+  // EMISSION
+  logic emit_ok;
+  logic overflow;
+  logic capture;
+  logic [XLEN-1:0] pc_after;
+  fetch_pkt_t pkt_new;
+
+  assign emit_ok = run_i && !resteer_q && avail && !loop_stall;
+  assign emit = emit_ok && !redirect_i.valid && queue_count_q < Q_W'(Q_DEPTH) &&
+                !(branch_commit && remaining == 2'd0);
+  assign overflow = in_region && !lb_hit && !slot_free;
+  assign capture = emit && in_region && !lb_hit && slot_free;
+  assign pc_after = (eff_left == 2'd1) ? eff_target : back ? back_pc : seq_pc;
+
+  always_comb begin
+    pkt_new          = '0;
+    pkt_new.valid    = 1'b1;
+    pkt_new.ops      = (MAX_ISSUE_W * OP_W)'(src_ops);
+    pkt_new.op_valid = MAX_ISSUE_W'(src_valid);
+    pkt_new.pc       = pc_q;
+    pkt_new.next_pc  = pc_after;
+    pkt_new.dly      = dly_q;
+    pkt_new.loop.wr  = count_write;
+    for (int n = 0; n < 2; n++) begin
+      pkt_new.loop.cnt[n] = count_write[n] ? count_dec[n] : '0;
+    end
+    pkt_new.exc   = src_long || overflow;
+    pkt_new.cause = src_long ? EXC_ILLEGAL : overflow ? EXC_LOOP_OVF : EXC_NONE;
+    pkt_new.seq   = seq_q;
+  end
+
+  // A B into a body held in the loop buffer leaves the fetch buffer alone.
+  logic target_in_body_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      target_in_body_q <= 1'b0;
+    end else if (redirect_i.valid) begin
+      target_in_body_q <= 1'b0;
+    end else if (emit && is_branch) begin
+      target_in_body_q <= jump_in_body;
+    end
+  end
+
+  // FETCH BUFFER CONTROL
+  logic miss_first;
+  logic miss_next;
+  logic resteer_d;
+
+  assign pop_o = (run_i && !resteer_q && !lb_hit && found) ? (FB_AW + 1)'(hit_rel) : '0;
+  assign miss_first = !found &&
+                      (fetch_line_i != pc_line || fb_count_i > (FB_AW + 1)'(FB_LINES - 2));
+  assign miss_next = fifo_first_ok && align_cross &&
+                     (next_in_use ? !next_tag_ok : fetch_line_i != pc_line + LINE_AW'(1));
+  assign resteer_d = run_i && !resteer_q && !redirect_i.valid && !branch_commit && !lb_hit &&
+                     (miss_first || miss_next);
+  assign resteer_o = resteer_q;
+  assign resteer_line_o = pc_line;
+  assign target_fetch_o = branch_commit && !redirect_i.valid && !target_in_body_q;
+  assign target_line_o = commit_i.br_target[LINE_SHIFT+:LINE_AW];
+
+  // SEQUENCE, PC AND BRANCH STATE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pc_q            <= '0;
+      seq_q           <= '0;
+      last_seq_q      <= '1;
+      dly_q           <= '0;
+      branch_left_q   <= '0;
+      branch_target_q <= '0;
+      resteer_q       <= 1'b0;
+    end else begin
+      resteer_q <= resteer_d;
+      if (commit_i.valid) begin
+        last_seq_q <= commit_i.seq;
+      end
+
+      if (redirect_i.valid) begin
+        pc_q            <= restart_pc;
+        seq_q           <= seq_base + SEQ_W'(redirect_i.vec);
+        branch_left_q   <= redirect_i.vec ? 2'd0 : redirect_i.br_pending;
+        branch_target_q <= redirect_i.br_target;
+        if (redirect_i.vec) begin
+          dly_q <= vec_branch_i ? 2'd1 : 2'd0;
+        end else begin
+          dly_q <= (redirect_i.br_pending == 2'd0) ? 2'd0 :
+                   2'(BR_DELAY) - redirect_i.br_pending + 2'd1;
+        end
+      end else begin
+        branch_target_q <= eff_target;
+        if (emit) begin
+          pc_q          <= pc_after;
+          seq_q         <= seq_q + SEQ_W'(1);
+          branch_left_q <= (eff_left == 2'd0) ? 2'd0 : eff_left - 2'd1;
+          if (is_branch) begin
+            dly_q <= 2'd1;
+          end else if (dly_q == 2'd0 || dly_q == 2'(BR_DELAY)) begin
+            dly_q <= 2'd0;
+          end else begin
+            dly_q <= dly_q + 2'd1;
+          end
+        end else begin
+          branch_left_q <= eff_left;
+          if (branch_commit && remaining == 2'd0) begin
+            pc_q <= commit_i.br_target;
+          end
+        end
+      end
+    end
+  end
+
+  // CAPTURE STAGING
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      capture_q      <= 1'b0;
+      capture_slot_q <= '0;
+    end else begin
+      capture_q <= capture && !inval && !redirect_i.valid;
+      if (capture) begin
+        capture_slot_q <= cur_slot[LOOP_SLOT_W-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (capture) begin
+      capture_ops_q   <= src_ops;
+      capture_count_q <= src_count;
+      capture_long_q  <= src_long;
+      capture_tag_q   <= pc_q[2+:TAG_W];
+    end
+  end
+
+  // QUEUE TO DECODE
+  logic           q_pop;
+  logic [Q_W-1:0] write_pos;
+
+  assign q_pop = queue_q[0].valid && pkt_ready_i;
+  assign write_pos = queue_count_q - Q_W'(q_pop);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_q       <= '0;
+      queue_count_q <= '0;
+    end else if (redirect_i.valid) begin
+      for (int i = 0; i < Q_DEPTH; i++) begin
+        queue_q[i].valid <= 1'b0;
+      end
+      queue_count_q <= '0;
+    end else begin
+      for (int i = 0; i < Q_DEPTH; i++) begin
+        if (emit && Q_W'(i) == write_pos) begin
+          queue_q[i] <= pkt_new;
+        end else if (q_pop) begin
+          if (i + 1 < Q_DEPTH) begin
+            queue_q[i] <= queue_q[i+1];
+          end else begin
+            queue_q[i].valid <= 1'b0;
+          end
+        end
+      end
+      queue_count_q <= queue_count_q - Q_W'(q_pop) + Q_W'(emit);
+    end
+  end
+
+  assign pkt_o   = queue_q[0];
+  assign empty_o = queue_count_q == '0;
+
+  // BRANCH COMMIT RULE
+  // The three packets after EX1 are in the queue, or the rest can leave PA
+  // without waiting for fetch. A packet held by a loop decision that waits for
+  // EX1 also lets the branch go, because only a commit can release that hold.
+  logic first_follows;
+  logic peek_ok;
+  logic two_ready;
+  logic held_by_ex1;
+
+  assign first_follows = ex_valid_i && queue_q[0].valid && queue_q[0].seq == ex_seq_i + SEQ_W'(1);
+  assign peek_ok = peek_valid && peek_tag == seq_pc[2+:TAG_W] && cur_slot < SP_W'(LOOP_SLOTS - 1);
+  assign two_ready = emit_ok && !end_packet && branch_left_q == 2'd0 &&
+                     (lb_hit ? peek_ok : third_ok);
+  assign held_by_ex1 = run_i && !resteer_q && avail && loop_stall;
+  assign dly_ok_o = first_follows && (queue_count_q == Q_W'(3) ||
+                                      (queue_count_q == Q_W'(2) && emit_ok) ||
+                                      (queue_count_q == Q_W'(1) && two_ready) || held_by_ex1);
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  `SY_ASSERT_KNOWN(queue_count_known, queue_count_q)
+  `SY_ASSERT_NEVER(queue_overrun, queue_count_q == Q_W'(Q_DEPTH) && emit)
+  `SY_ASSERT(queue_valid_matches_count, queue_q[0].valid == (queue_count_q != '0))
+  `SY_ASSERT(output_held_under_stall,
+             pkt_o.valid && !pkt_ready_i && !redirect_i.valid |=> pkt_o.valid && $stable(pkt_o))
+  `SY_ASSERT(sequence_dense,
+             q_pop && queue_q[1].valid |-> queue_q[1].seq == queue_q[0].seq + SEQ_W'(1))
+  `SY_ASSERT(delays_queued_at_branch,
+             branch_commit && remaining == 2'd0 |-> queue_count_q == Q_W'(Q_DEPTH))
+  `SY_ASSERT(pop_within_buffer, pop_o <= fb_count_i)
+  `SY_ASSERT(capture_slot_legal, capture |-> slot_free)
+  `SY_ASSERT(overflow_raised, emit && overflow |-> pkt_new.exc)
+  `SY_COVER(one_packet_body_repeat, emit && back && back_pc == pc_q ##1 emit && lb_hit)
+  `SY_COVER(back_edge_from_buffer, emit && back ##1 emit && lb_hit)
+  `SY_COVER(loop_overflow, emit && overflow)
+`endif
+
+endmodule
