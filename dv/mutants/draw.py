@@ -14,14 +14,35 @@ COLUMNS = ["id", "unit", "class", "file", "line", "old", "new", "test"]
 
 UNIT_DIRS = ["fetch", "decode", "scalar", "vector", "mem", "ctrl"]
 
-# Test run against a mutant of each unit, until a row is given a closer one
-DEFAULT_TEST = {
-    "fetch": "fetch",
-    "decode": "decode",
-    "scalar": "scalar",
-    "vector": "vector",
-    "mem": "mem",
-    "ctrl": "ctrl",
+# Test run against a mutant of each file, until a row is given a closer one
+FILE_TEST = {
+    "sy_fetch": "loops",
+    "sy_fetch_align": "branch",
+    "sy_fetch_itcm": "dma_check",
+    "sy_fetch_loop": "loops",
+    "sy_fetch_pa": "loops",
+    "sy_loop_buffer": "loops",
+    "sy_decode": "illegal",
+    "sy_dispatch": "illegal",
+    "sy_scalar_rf": "salu",
+    "sy_pred_rf": "predication",
+    "sy_salu": "salu",
+    "sy_branch": "branch",
+    "sy_sls": "scalar_mem",
+    "sy_axi_master": "axi_master",
+    "sy_vcap": "vls",
+    "sy_vq": "vmac",
+    "sy_vissue": "valu",
+    "sy_valu": "valu",
+    "sy_valu_lane": "valu",
+    "sy_vperm": "vperm",
+    "sy_vmac": "vmac",
+    "sy_vlsu": "vls",
+    "sy_dtcm": "vls",
+    "sy_tcm_bank": "scalar_mem",
+    "sy_dma_slave": "dma_check",
+    "sy_dma_fifo": "dma_check",
+    "sy_ctrl": "interrupts",
 }
 
 # A line is control logic when the signal it assigns, or for an if or case line
@@ -258,7 +279,7 @@ def main():
                         "line": number,
                         "old": text.strip(),
                         "new": mutate(text, next_id),
-                        "test": DEFAULT_TEST[unit],
+                        "test": FILE_TEST[Path(file).stem],
                     }
                 )
                 next_id += 1
