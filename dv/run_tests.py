@@ -2,6 +2,7 @@
 import argparse
 import concurrent.futures
 import importlib
+import inspect
 import os
 import re
 import shlex
@@ -171,7 +172,8 @@ def run_case(name, build, seed, args, verilator):
     case_dir = args.work_dir / build / name / f'seed{seed}'
     case_dir.mkdir(parents=True, exist_ok=True)
     module = importlib.import_module(f'dv.tests.{name}')
-    case = module.build(params)
+    accepts_seed = 'seed' in inspect.signature(module.build).parameters
+    case = module.build(params, seed=seed) if accepts_seed else module.build(params)
     prog = case.program
     itcm = prog.image(params['itcm_bytes'])
     dtcm = prog.dtcm_image(params['dtcm_bytes'])
@@ -214,7 +216,7 @@ def run_case(name, build, seed, args, verilator):
     (case_dir / 'model.log').write_text(result.log_text())
     if result.flags:
         problems.append(f'model flags the program: {result.flags[0]}')
-    if result.reason != 'stop':
+    if result.reason != case.end:
         problems.append(f'model ended by {result.reason}')
     if case.check:
         problems += [f'check: {message}' for message in case.check(result.dtcm, params)]
@@ -239,6 +241,8 @@ def run_case(name, build, seed, args, verilator):
                 break
     except (OSError, ValueError) as error:
         problems.append(f'DTCM dump: {error}')
+    if case.sim_check:
+        problems += [f'check: {message}' for message in case.sim_check(case_dir, result, params)]
     return problems
 
 

@@ -183,7 +183,7 @@ class Model:
         self.acc_written = [[False] * 3 for _ in range(8)]
         self.vext_ok = [False] * 16
 
-        self.pc = boot & MASK32
+        self.pc = self._wrap(boot)
         self.index = 0
         self.scalar_count = 0
         self.vector_count = 0
@@ -353,10 +353,13 @@ class Model:
                 keep.append(entry)
         self.vector_pending = keep
 
+    def _wrap(self, pc):
+        return (pc & MASK32) % self.itcm_bytes
+
     # ENTRY
     def _vector_address(self, entry):
         line = self.issue_w * 4
-        return ((self.cr[ISTP] & ~(line - 1)) + entry * line) & MASK32
+        return self._wrap((self.cr[ISTP] & ~(line - 1)) + entry * line)
 
     def _interrupt(self, ident):
         pc = self.pc
@@ -386,6 +389,7 @@ class Model:
         if csr & EXC_ACTIVE:
             self.log.append(f'{self.index} X {DOUBLE_FAULT} {pc:08x}')
             self.index += 1
+            self.cr[ECAUSE] = DOUBLE_FAULT
             self.halted = True
             return
         self.log.append(f'{self.index} X {cause} {pc:08x}')
@@ -643,18 +647,18 @@ class Model:
                 kind, idx = salu_destination(op)
                 self._swrite(kind, idx, results[i], LAT_SALU)
             elif name == 'b':
-                branch_target = (pc + 4 * f['off']) & MASK32
+                branch_target = self._wrap(pc + 4 * f['off'])
             elif name == 'br':
                 kind = f['kind']
                 if kind == 0:
-                    branch_target = scalar[i]['rs'] & ~3 & MASK32
+                    branch_target = self._wrap(scalar[i]['rs'] & ~3)
                 else:
-                    branch_target = self.cr[(IRP, NRP, EPC)[kind - 1]] & ~3 & MASK32
+                    branch_target = self._wrap(self.cr[(IRP, NRP, EPC)[kind - 1]] & ~3)
                     returns = kind
             elif name in ('loop', 'loopi'):
                 count = self._sread(f['rc']) if name == 'loop' else f['count']
-                start = (pc + 4 * f['start']) & MASK32
-                setup = (f['n'], max(count, 1), start, (start + 4 * f['len']) & MASK32)
+                start = self._wrap(pc + 4 * f['start'])
+                setup = (f['n'], count, start, self._wrap(start + 4 * f['len']))
             elif name == 'mvc':
                 if f['dir'] == 0:
                     self._swrite('r', f['r'], self._read_creg(f['cr']), LAT_SALU)
@@ -782,13 +786,16 @@ class Model:
     # NEXT PC, LOOPS AND BRANCHES
     def _next_pc(self, packet, ops, branch_target, returns, setup):
         pc = packet.address
-        next_pc = (pc + 4 * packet.size) & MASK32
+        next_pc = self._wrap(pc + 4 * packet.size)
 
+        # A count of 0 or 1 falls through, so LOOP1 is only handled after LOOP0 did.
         back_edge = False
         for n, (lc, ls, le) in enumerate(LOOP_REGS):
-            if back_edge or not self.cr[lc] or pc != self.cr[le]:
+            if back_edge or pc != self.cr[le]:
                 continue
-            self._check_loop_rules(n)
+            self._check_loop_rules(n, bool(self.cr[lc]))
+            if not self.cr[lc]:
+                continue
             self.cr[lc] -= 1
             if self.cr[lc]:
                 next_pc = self.cr[ls]
@@ -803,7 +810,7 @@ class Model:
                 rearm = self.branch.rearm
                 self.branch = None
                 if rearm:
-                    self.branch = Branch(*rearm)
+                    self.branch = Branch(self._wrap(rearm[0]), rearm[1])
                     self.shadow_left = rearm[1] + 1
 
         if self.shadow_left:
@@ -836,12 +843,12 @@ class Model:
                 self.branch.rearm = (self.cr[EBT], self.cr[EBD])
         self.cr[CSR] = csr
 
-    def _check_loop_rules(self, n):
+    def _check_loop_rules(self, n, counting):
         setup = self.loop_setup_at[n]
         if setup is not None and self.scalar_count - setup < LOOP_RULE_DISTANCE:
             self.packet_flags.append(f'LOOP{n} end packet fewer than 3 packets after its setup')
         moved = self.loop_mvc_at[n]
-        if moved is not None and self.scalar_count - moved < LOOP_RULE_DISTANCE:
+        if counting and moved is not None and self.scalar_count - moved < LOOP_RULE_DISTANCE:
             self.packet_flags.append(f'MVC to a LOOP{n} register fewer than 3 packets before '
                                      f'its end packet')
 
@@ -915,8 +922,7 @@ class Model:
             self._vwrite('lp', f['lpd'], bits, LAT_VALU)
             return
         elif name == 'vcmps':
-            width = vo.LANE_BITS[f['t']]
-            other = vo.pack(vo.splat(values['rs'], width, nbytes * 8 // width), width)
+            other = vo.scalar_operand(values['rs'], f['t'], nbytes)
             bits = vo.vcompare(self._vread(f['va']), other, f['t'], f['cond'])
             self._vwrite('lp', f['lpd'], bits, LAT_VALU)
             return

@@ -99,10 +99,13 @@ def varith(a, b, etype, saturated, fn):
     return pack(result, bits)
 
 
+def scalar_operand(scalar, etype, nbytes):
+    """The vector form of a scalar operand; a complex one holds the whole pair."""
+    return vbroadcast(scalar, etype, nbytes)
+
+
 def varith_scalar(a, scalar, etype, saturated, fn):
-    bits = LANE_BITS[etype]
-    b = pack(splat(scalar, bits, len(a) * 8 // bits), bits)
-    return varith(a, b, etype, saturated, fn)
+    return varith(a, scalar_operand(scalar, etype, len(a)), etype, saturated, fn)
 
 
 # SHIFTS

@@ -382,7 +382,62 @@ def loop_counts():
     return dict(name='loop_counts', program=p, stop='end', log=log)
 
 
-CASES = [branch_delay, return_from_exception, one_packet_loop, nested_loops,
+def loop_count_zero():
+    p = program()
+    p.emit(isa.packet([isa.loopi(0, 3, 0, 0)]))
+    p.emit(isa.packet([isa.nop()]))
+    p.emit(isa.packet([isa.nop()]))
+    p.emit(isa.packet([isa.mvc_from(6, 'lc0')]))
+    p.emit(isa.packet([isa.loop(1, 3, 0, 0)]))
+    p.emit(isa.packet([isa.nop()]))
+    p.emit(isa.packet([isa.nop()]))
+    p.emit(isa.packet([isa.mvc_from(7, 'lc1')]))
+    p.label('end')
+    p.emit(isa.packet([isa.nop()]))
+    log = """
+        0 @ 00000000
+        1 @ 00000004
+        2 @ 00000008
+        3 @ 0000000c
+        3 R 6 00000000
+        4 @ 00000010
+        5 @ 00000014
+        6 @ 00000018
+        7 @ 0000001c
+        7 R 7 00000000
+        8 @ 00000020
+    """
+    return dict(name='loop_count_zero', program=p, stop='end', log=log)
+
+
+def pc_wrap():
+    top = isa.BUILDS['small']['itcm_bytes']
+    p = program()
+    p.at(top - 8)
+    p.emit(isa.packet([isa.movk(1, 1)]))
+    p.emit(isa.packet([isa.b(top // 4 + 8)]))
+    p.at(0)
+    for rd in (2, 3, 4):
+        p.emit(isa.packet([isa.movk(rd, rd)]))
+    p.at(0x1c)
+    p.label('end')
+    p.emit(isa.packet([isa.nop()]))
+    log = f"""
+        0 @ {top - 8:08x}
+        0 R 1 00000001
+        1 @ {top - 4:08x}
+        2 @ 00000000
+        2 R 2 00000002
+        3 @ 00000004
+        3 R 3 00000003
+        4 @ 00000008
+        4 R 4 00000004
+        5 @ 0000001c
+    """
+    return dict(name='pc_wrap', program=p, stop='end', log=log, boot=top - 8)
+
+
+CASES = [loop_count_zero, pc_wrap, branch_delay, return_from_exception, one_packet_loop, nested_loops,
          branch_lands_after_loop_end, loop_end_in_delay_packets, loop_overflow,
          interrupt_replay, bus_error_replay, nmi_replay, loop_counts]
 GROUPS = [shadow_illegal]

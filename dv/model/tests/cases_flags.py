@@ -11,6 +11,14 @@ def _case(name, packets, flags, build='small'):
     return dict(name=f'flag_{name}', build=build, program=p, stop='end', flags=flags)
 
 
+def same_packet_vector(reverse):
+    # A move-out and the store of the same register read the old value in either order
+    last = [isa.vmova(2, 0, 15, 'hup', s=True, clr=True), isa.vst(2, 1, 4, e=2),
+            isa.vwin(3, 3, 3, 1)]
+    return [[isa.movk(1, 0)], [isa.vbcst(2, 1, 'i16'), isa.vld(3, 1, 0)], [isa.sync(0xFFFF)],
+            [isa.vmac(0, 2, 2, ow=True)], last[::-1] if reverse else last]
+
+
 def flag_cases():
     return [
         _case('scalar_shadow', [[isa.ld(2, 0, 0)], [isa.add(3, 2, 2)]],
@@ -50,6 +58,13 @@ def flag_cases():
               [[isa.loopi(0, 5, 0, 1)], [isa.movk(1, 2)], [isa.nop()], [isa.mvc_to('lc0', 1)],
                [isa.nop()], [isa.nop()]],
               ['MVC to a LOOP0 register fewer than 3 packets']),
+        _case('loop_count_zero_end_too_close', [[isa.loopi(0, 2, 0, 0)], [isa.nop()], [isa.nop()]],
+              ['LOOP0 end packet fewer than 3 packets after its setup']),
+        _case('same_packet_scalar_read', [[isa.movk(1, 4)], [isa.ld(1, 0, 0), isa.addi(2, 1, 1)],
+                                          [isa.nop()], [isa.nop()],
+                                          [isa.addi(3, 1, 1), isa.ld(1, 0, 0)]], []),
+        _case('same_packet_vector_read', same_packet_vector(False), []),
+        _case('same_packet_vector_read_reversed', same_packet_vector(True), []),
         _case('never_written_accumulator', [[isa.vbcst(1, 0, 'i16')], [isa.nop()],
                                             [isa.vmova(2, 3)]],
               ['a3 read before it was ever written']),

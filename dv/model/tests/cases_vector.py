@@ -246,6 +246,40 @@ def complex_arithmetic():
     return dict(name='complex_arithmetic', program=p, stop='end', log=log)
 
 
+def complex_scalar_operand():
+    p = program()
+    p.emit(isa.packet([isa.movk(5, 0x7fff)]))
+    p.emit(isa.packet([isa.mvkh(5, 0x8001)]))
+    p.emit(isa.packet([isa.movk(6, 3)]))
+    p.emit(isa.packet([isa.vbcst(1, 6, 'i16')]))
+    p.emit(isa.packet([isa.vbcst(4, 6, 'i8')]))
+    p.emit(isa.packet([isa.variths(2, 1, 5, 'c16', False, 'add')]))
+    p.emit(isa.packet([isa.variths(3, 1, 5, 'c16', True, 'add')]))
+    p.emit(isa.packet([isa.vcmps(1, 1, 5, 'c16', 'lt')]))
+    p.label('end')
+    p.emit(isa.packet([isa.nop()]))
+    log = f"""
+        0 @ 00000000
+        0 R 5 00007fff
+        1 @ 00000004
+        1 R 5 80017fff
+        2 @ 00000008
+        2 R 6 00000003
+        3 @ 0000000c
+        3 V 1 {'0003' * 8}
+        4 @ 00000010
+        4 V 4 {'03' * 16}
+        5 @ 00000014
+        5 V 2 {'80048002' * 4}
+        6 @ 00000018
+        6 V 3 {'80047fff' * 4}
+        7 @ 0000001c
+        7 L 1 3333
+        8 @ 00000020
+    """
+    return dict(name='complex_scalar_operand', program=p, stop='end', log=log)
+
+
 CASES = [valu_and_mac, vector_memory, vector_collision, guarded_vector_packet,
-         large_build_lanes, complex_arithmetic]
+         large_build_lanes, complex_arithmetic, complex_scalar_operand]
 GROUPS = []
