@@ -1,6 +1,8 @@
 #!/usr/bin/env python3
 import argparse
+import concurrent.futures
 import csv
+import os
 import shutil
 import subprocess
 import sys
@@ -20,10 +22,17 @@ def make(target, log, **variables):
 
 def apply(row, rtl_copy):
     path = rtl_copy / Path(row["file"]).relative_to("rtl")
+    if not path.is_file():
+        return False
     lines = path.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return False
+        # Edits above the line move it. It is still the drawn line when its
+        # text occurs exactly once in the file.
+        matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return False
+        index = matches[0]
     text = lines[index]
     indent = text[: len(text) - len(text.lstrip())]
     lines[index] = indent + row["new"] + "\n"
@@ -35,7 +44,7 @@ def run_mutant(row, args, baseline):
     folder = args.work_dir / row["id"]
     shutil.rmtree(folder, ignore_errors=True)
     rtl_copy = folder / "rtl"
-    shutil.copytree(ROOT / "rtl", rtl_copy)
+    shutil.copytree(args.clean, rtl_copy)
     variables = {"RTL_DIR": rtl_copy, "BUILD": args.build, "SEED": args.seed, "WORK_DIR": folder / "work"}
 
     if not apply(row, rtl_copy):
@@ -64,8 +73,18 @@ def main():
     parser.add_argument("--work-dir", type=Path, default=ROOT / "build" / "mutants")
     parser.add_argument("--no-baseline", action="store_true", help="skip the run of each test on the clean RTL")
     parser.add_argument("--keep", action="store_true", help="keep the mutated RTL copies")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     args = parser.parse_args()
     args.work_dir = args.work_dir.resolve()
+
+    # Mutants apply to the committed RTL, so that edits in progress never
+    # enter a run.
+    args.clean = args.work_dir / "clean" / "rtl"
+    shutil.rmtree(args.clean.parent, ignore_errors=True)
+    args.clean.parent.mkdir(parents=True)
+    archive = subprocess.run(["git", "-C", str(ROOT), "archive", "HEAD", "rtl"],
+                             capture_output=True, check=True).stdout
+    subprocess.run(["tar", "-x", "-C", str(args.clean.parent)], input=archive, check=True)
 
     with TABLE.open(newline="") as stream:
         rows = list(csv.DictReader(stream, delimiter="\t"))
@@ -83,6 +102,7 @@ def main():
         baseline[test] = args.no_baseline or make(
             "test",
             folder / "test.log",
+            RTL_DIR=args.clean,
             TESTS=test,
             BUILD=args.build,
             SEED=args.seed,
@@ -92,10 +112,11 @@ def main():
             print(f"baseline failed: {test} (see {folder / 'test.log'})")
 
     counts = {}
-    for row in rows:
-        result = run_mutant(row, args, baseline)
-        counts[result] = counts.get(result, 0) + 1
-        print(f"{row['id']}\t{row['unit']}\t{row['file']}:{row['line']}\t{result}", flush=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        results = pool.map(lambda row: (row, run_mutant(row, args, baseline)), rows)
+        for row, result in results:
+            counts[result] = counts.get(result, 0) + 1
+            print(f"{row['id']}\t{row['unit']}\t{row['file']}:{row['line']}\t{result}", flush=True)
 
     print(", ".join(f"{count} {result}" for result, count in sorted(counts.items())))
     sys.exit(0 if set(counts) <= {"killed"} else 1)
