@@ -272,16 +272,16 @@ package sy_pkg;
   } loop_tag_t;
 
   typedef struct packed {
-    logic                               valid;
-    op_t [MAX_ISSUE_W-1:0]              ops;       // op k of the packet in ops[k]
-    logic [MAX_ISSUE_W-1:0]             op_valid;  // contiguous from bit 0
-    logic [XLEN-1:0]                    pc;        // address of the first op
-    logic [XLEN-1:0]                    next_pc;   // next packet in program order
-    logic [1:0]                         dly;       // 1..3 inside the delay packets of a branch op
-    loop_tag_t                          loop;
-    logic                               exc;       // fetch-time exception (loop overflow, chain too long)
-    exc_cause_e                         cause;
-    logic [SEQ_W-1:0]                   seq;
+    logic                   valid;
+    op_t [MAX_ISSUE_W-1:0]  ops;       // op k of the packet in ops[k]
+    logic [MAX_ISSUE_W-1:0] op_valid;  // contiguous from bit 0
+    logic [XLEN-1:0]        pc;        // address of the first op
+    logic [XLEN-1:0]        next_pc;   // next packet in program order
+    logic [1:0]             dly;       // 1..3 inside the delay packets of a branch op
+    loop_tag_t              loop;
+    logic                   exc;       // fetch-time exception (loop overflow, chain too long)
+    exc_cause_e             cause;
+    logic [SEQ_W-1:0]       seq;
   } fetch_pkt_t;
 
   // DECODED OPS
@@ -290,7 +290,7 @@ package sy_pkg;
     logic                neg;
     logic                is_new;
     logic [PRED_AW-1:0]  idx;
-    logic [MAX_SALU-1:0] cand;  // SALU slots that write predicate idx (for .new)
+    logic [MAX_SALU-1:0] cand;    // SALU slots that write predicate idx (for .new)
   } guard_t;
 
   typedef enum logic [4:0] {
@@ -335,7 +335,7 @@ package sy_pkg;
     logic [SREG_AW-1:0] rd;
     logic               wr_pred;
     logic [PRED_AW-1:0] pd;
-    logic [SREG_AW-1:0] ra;     // predicate ops use ra[2:0] and rb[2:0]
+    logic [SREG_AW-1:0] ra;       // predicate ops use ra[2:0] and rb[2:0]
     logic [SREG_AW-1:0] rb;
     logic               b_imm;
     logic [XLEN-1:0]    imm;
@@ -386,29 +386,29 @@ package sy_pkg;
     size_e               size;
     logic                zext;
     logic                postinc;
-    logic [SREG_AW-1:0]  rd;      // load or lane-extract destination
-    logic [SREG_AW-1:0]  ra;      // base, or lane index register for VEXT
-    logic [SREG_AW-1:0]  rs;      // store data
+    logic [SREG_AW-1:0]  rd;       // load or lane-extract destination
+    logic [SREG_AW-1:0]  ra;       // base, or lane index register for VEXT
+    logic [SREG_AW-1:0]  rs;       // store data
     logic                rs_new;
     logic [MAX_SALU-1:0] rs_cand;
-    logic [XLEN-1:0]     off;     // byte offset, already scaled and sign-extended
-    logic [VREG_AW-1:0]  vs;      // VEXT source
+    logic [XLEN-1:0]     off;      // byte offset, already scaled and sign-extended
+    logic [VREG_AW-1:0]  vs;       // VEXT source
   } sls_op_t;
 
   // a vector op as decoded on the scalar side, before capture
   typedef struct packed {
     logic                valid;
     guard_t              guard;
-    op_t                 op;       // raw op, decoded again on the vector side
-    logic                s0_used;  // scalar operand s0 from register s0_reg
+    op_t                 op;         // raw op, decoded again on the vector side
+    logic                s0_used;    // scalar operand s0 from register s0_reg
     logic [SREG_AW-1:0]  s0_reg;
     logic                s0_new;
     logic [MAX_SALU-1:0] s0_cand;
-    logic                s1_used;  // scalar operand s1 (stride) from register s1_reg
+    logic                s1_used;    // scalar operand s1 (stride) from register s1_reg
     logic [SREG_AW-1:0]  s1_reg;
-    logic                is_mem;   // VLS op: s0 is the address, formed from s0_reg and off
-    logic                postinc;  // VLS op: base register <- base + off
-    logic [XLEN-1:0]     off;      // VLS byte offset, scaled and sign-extended
+    logic                is_mem;     // VLS op: s0 is the address, formed from s0_reg and off
+    logic                postinc;    // VLS op: base register <- base + off
+    logic [XLEN-1:0]     off;        // VLS byte offset, scaled and sign-extended
     logic                wr_v;
     logic [VREG_AW-1:0]  vd;
     logic                rd_v_mask;  // reads vector register vd (stores), for the model only
@@ -419,9 +419,9 @@ package sy_pkg;
     WS_SALU0 = 4'd0,
     WS_SALU1 = 4'd1,
     WS_CTL   = 4'd2,
-    WS_SLD   = 4'd3,   // scalar load or lane extract destination
-    WS_SINC  = 4'd4,   // scalar post-increment
-    WS_VINC0 = 4'd5,   // vector post-increment of slot 0 base
+    WS_SLD   = 4'd3,  // scalar load or lane extract destination
+    WS_SINC  = 4'd4,  // scalar post-increment
+    WS_VINC0 = 4'd5,  // vector post-increment of slot 0 base
     WS_VINC1 = 4'd6,
     WS_VALU  = 4'd7,
     WS_VMAC  = 4'd8,
@@ -433,21 +433,21 @@ package sy_pkg;
 
   // DECODE TO EX1
   typedef struct packed {
-    logic                       valid;
-    logic [XLEN-1:0]            pc;
-    logic [XLEN-1:0]            next_pc;
-    logic [SEQ_W-1:0]           seq;
-    logic [1:0]                 dly;
-    loop_tag_t                  loop;
-    logic                       exc;       // illegal packet or fetch-time exception
-    exc_cause_e                 cause;
-    salu_op_t [MAX_SALU-1:0]    salu;
-    ctl_op_t                    ctl;
-    sls_op_t                    sls;
-    vop_t                       valu;
-    vop_t                       vmac;
-    vop_t [N_VLS-1:0]           vls;
-    coll_t                      coll;
+    logic                    valid;
+    logic [XLEN-1:0]         pc;
+    logic [XLEN-1:0]         next_pc;
+    logic [SEQ_W-1:0]        seq;
+    logic [1:0]              dly;
+    loop_tag_t               loop;
+    logic                    exc;      // illegal packet or fetch-time exception
+    exc_cause_e              cause;
+    salu_op_t [MAX_SALU-1:0] salu;
+    ctl_op_t                 ctl;
+    sls_op_t                 sls;
+    vop_t                    valu;
+    vop_t                    vmac;
+    vop_t [N_VLS-1:0]        vls;
+    coll_t                   coll;
   } dec_pkt_t;
 
   // EX1 RESULTS
@@ -486,8 +486,8 @@ package sy_pkg;
     vq_op_t               valu;
     vq_op_t               vmac;
     vq_op_t [N_VLS-1:0]   vls;
-    logic [NUM_VREGS-1:0] dst;  // vector registers written by live ops
-    logic                 mem;  // holds a live vector load or store
+    logic [NUM_VREGS-1:0] dst;   // vector registers written by live ops
+    logic                 mem;   // holds a live vector load or store
     logic [SEQ_W-1:0]     seq;
   } vq_entry_t;
 
@@ -527,11 +527,11 @@ package sy_pkg;
 
   // SCALAR MEMORY PORT INTO THE DTCM
   typedef struct packed {
-    logic            req;
-    logic            we;
-    logic [XLEN-1:0] addr;   // byte address, naturally aligned
-    logic [XLEN-1:0] wdata;  // data in byte lanes of the 32-bit word
-    logic [3:0]      be;
+    logic             req;
+    logic             we;
+    logic [XLEN-1:0]  addr;   // byte address, naturally aligned
+    logic [XLEN-1:0]  wdata;  // data in byte lanes of the 32-bit word
+    logic [3:0]       be;
     logic [SEQ_W-1:0] seq;
   } sdtcm_req_t;
 
@@ -539,7 +539,7 @@ package sy_pkg;
   typedef struct packed {
     logic                  req;
     logic                  we;
-    logic [XLEN-1:0]       addr;  // byte offset inside that TCM
+    logic [XLEN-1:0]       addr;   // byte offset inside that TCM
     logic [DMA_DATA_W-1:0] wdata;
     logic [DMA_STRB_W-1:0] be;
   } dma_req_t;
