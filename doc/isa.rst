@@ -446,7 +446,8 @@ Every VMAC op reads and writes its accumulator in the last MAC stage, so a MAC
 may follow a MAC on the same accumulator in the next vector packet, and a VMOVA
 right after the last MAC sees the final sum. VMOVA with ``clr`` leaves zero in
 the accumulator, so the next MAC into it starts a new sum. VACCR slice 3 is
-undefined. VMOVA and VACCR out write ``vd`` with latency 4.
+undefined. VACCR in keeps the other two slices, so it reads the accumulator,
+which must have been written before. VMOVA and VACCR out write ``vd`` with latency 4.
 
 VLS ops (class 7)
 -----------------

@@ -976,8 +976,10 @@ class Model:
                 self._vwrite('v', f['v'], vo.slice_out(acc, f['slice']), LAT_VMAC)
             else:
                 vector = self._vread(f['v'])
-                acc = self.acc[f['ac']]
-                self._accwrite(f['ac'], vo.slice_in(acc, f['slice'], vector), (f['slice'],))
+                # A slice write keeps the other two slices, so it reads them.
+                others = tuple(s for s in range(3) if s != f['slice'])
+                acc = self._accread(f['ac'], others)
+                self._accwrite(f['ac'], vo.slice_in(acc, f['slice'], vector))
             return
 
         a = self._vread(f['va'])
