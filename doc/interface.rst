@@ -197,7 +197,7 @@ Control registers
    * - 1
      - IER
      - RW
-     - interrupt enables, bit ``n`` for irq ``n``
+     - interrupt enables, bit ``n`` for irq ``n``; bits 31:16 read 0
      - 0
    * - 2
      - IFR
@@ -227,7 +227,7 @@ Control registers
    * - 7
      - ECAUSE
      - RW
-     - cause of the last exception
+     - cause of the last exception in bits 3:0; other bits read 0
      - 0
    * - 8
      - EADDR
@@ -267,7 +267,7 @@ Control registers
    * - 19
      - EBD
      - RW
-     - delay packets still owed to that branch, in bits 1:0
+     - delay packets still owed to that branch, in bits 1:0; other bits read 0
      - 0
 
 Other numbers are undefined. Accessing them, or writing IFR, CYCLO or CYCHI,

@@ -712,6 +712,8 @@ class Model:
             value &= ~(self.issue_w * 4 - 1) & MASK32
         elif cr == EBD:
             value &= 3
+        elif cr == ECAUSE:
+            value &= 0xF
         self.cr[cr] = value
         if cr in LOOP_CREGS:
             self.loop_mvc_at[LOOP_CREGS[cr]] = self.scalar_count
