@@ -487,10 +487,14 @@ the top wraps to offset 0. Any byte alignment is legal.
 Post-increment (``pi``) works as for scalar ops and writes ``ra`` with latency
 1 on the scalar side. The stride ``rs`` of VLDS and VSTS is a signed byte
 count. A strided access holds vector issue until all its elements are done.
-Each cycle it serves, in every bank, the oldest pending bank row together with
-every other pending element in that row, so it takes as many cycles as the
+It first spends one cycle forming its element addresses, with no bank access.
+Then each cycle it serves, in every bank, the oldest pending bank row together
+with every other pending element in that row, so it takes as many cycles as the
 largest number of distinct rows that its elements need in one bank (at least
-one). A strided store that writes only part of a bank word keeps that bank
+one). The address cycle is hidden when a contiguous op of the same packet runs
+ahead of it. Slot 0 runs first, except that a load in slot 1 goes ahead of a
+store in slot 0, and a second strided op in the packet pays its own address
+cycle. A strided store that writes only part of a bank word keeps that bank
 busy one more cycle for the merge, so it takes one cycle more each time the
 next row it needs is in that bank.
 

@@ -223,25 +223,28 @@ module sy_dtcm
     logic [DTCM_BANK_W-1:0] wdata;
     logic [ BANK_BYTES-1:0] be;
 
+    // The vector grant settles last, after every bank has been seen, so it
+    // chooses between the vector and the scalar or DMA access at the very end.
     always_comb begin
       req   = s_win[b] || v_win[b] || d_win[b];
-      we    = v_we_i[b];
-      row   = v_row_i[b];
-      wdata = v_wdata_i[b];
-      be    = v_be_i[b];
+      we    = 1'b1;
+      row   = d_row[WR];
+      wdata = d_req[WR].wdata[BEAT_WORD*DTCM_BANK_W+:DTCM_BANK_W];
+      be    = d_req[WR].be[BEAT_WORD*BANK_BYTES+:BANK_BYTES];
       if (s_win[b]) begin
         we    = s_req_i.we;
         row   = s_row;
         wdata = s_wdata;
         be    = s_be;
-      end else if (d_path_win[WR][b]) begin
-        we    = 1'b1;
-        row   = d_row[WR];
-        wdata = d_req[WR].wdata[BEAT_WORD*DTCM_BANK_W+:DTCM_BANK_W];
-        be    = d_req[WR].be[BEAT_WORD*BANK_BYTES+:BANK_BYTES];
-      end else if (d_path_win[RD][b]) begin
+      end else if (d_pick_read[b]) begin
         we  = 1'b0;
         row = d_row[RD];
+      end
+      if (v_win[b]) begin
+        we    = v_we_i[b];
+        row   = v_row_i[b];
+        wdata = v_wdata_i[b];
+        be    = v_be_i[b];
       end
     end
 

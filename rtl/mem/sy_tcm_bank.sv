@@ -43,12 +43,13 @@ module sy_tcm_bank #(
     end
   end
 
+  // The merge registers load in every cycle and only count in the cycle after
+  // a partial write. The write detect settles late, after the bank grant, and
+  // must not drive all their enables.
   always_ff @(posedge clk_i) begin
-    if (partial) begin
-      merge_row_q  <= row_i;
-      merge_data_q <= wdata_i;
-      merge_be_q   <= be_i;
-    end
+    merge_row_q  <= row_i;
+    merge_data_q <= wdata_i;
+    merge_be_q   <= be_i;
   end
 
   for (genvar b = 0; b < BYTES; b++) begin : g_merge

@@ -180,13 +180,16 @@ module sy_vlsu
 
   // strided engine and its current selection, which still counts as pending
   logic                  eng_slot_q;
+  logic                  eng_fill_q;
   logic [    VBYTES-1:0] eng_pend_q;
   logic [    ADDR_W-1:0] eng_addr_q     [    VBYTES];
+  logic [     POS_W-1:0] eng_pos_q      [    VBYTES];
   logic [    VBYTES-1:0] eng_sel_q;
   logic [DTCM_BANKS-1:0] eng_req_q;
   logic [     ROW_W-1:0] eng_row_q      [DTCM_BANKS];
   logic                  eng_last_q;
   logic                  eng_load;
+  logic                  eng_free;
   logic                  eng_slot_d;
 
   logic                  issue;
@@ -279,10 +282,10 @@ module sy_vlsu
   // Each bank serves the row of its oldest pending byte, and every other
   // pending byte of that row goes along. The selection is made a cycle ahead
   // and registered, so the bank stage drives rows and store data from flops.
-  // It starts from the fresh expansion, or from the bytes the current cycle
-  // leaves when the running op has more rows to go.
-  logic                  pick_next;
-  logic [    ADDR_W-1:0] pick_addr    [    VBYTES];
+  // It always works on the registered addresses. A new op therefore spends its
+  // first cycle in the engine on the selection alone and makes no bank access
+  // in it, because the expansion and the selection do not fit in one cycle.
+  logic                  pick_update;
   logic [    VBYTES-1:0] pick_pend;
   logic [     SEL_W-1:0] pick_bank    [    VBYTES];
   logic [     ROW_W-1:0] pick_row     [    VBYTES];
@@ -293,13 +296,12 @@ module sy_vlsu
   logic [    VBYTES-1:0] pick_sel;
   logic                  pick_last;
 
-  assign pick_next = eng_on && !eng_last_q;
-  assign pick_pend = pick_next ? eng_pend_q & ~eng_sel_q : '1;
+  assign pick_update = eng_fill_q || (cycle_gnt && eng_on && !eng_last_q);
+  assign pick_pend   = eng_pend_q & ~eng_sel_q;
 
   for (genvar j = 0; j < VBYTES; j++) begin : g_pick_byte
-    assign pick_addr[j] = pick_next ? eng_addr_q[j] : byte_addr[j];
-    assign pick_bank[j] = pick_addr[j][OFF_W+:SEL_W];
-    assign pick_row[j]  = pick_addr[j][POS_W+:ROW_W];
+    assign pick_bank[j] = eng_addr_q[j][OFF_W+:SEL_W];
+    assign pick_row[j]  = eng_addr_q[j][POS_W+:ROW_W];
     assign pick_sel[j]  = pick_pend[j] && (pick_row[j] == pick_bank_row[pick_bank[j]]);
   end
 
@@ -321,13 +323,6 @@ module sy_vlsu
 
   assign pick_last = (pick_pend & ~pick_sel) == '0;
 
-  // current selection
-  logic [POS_W-1:0] eng_pos[VBYTES];
-
-  for (genvar j = 0; j < VBYTES; j++) begin : g_eng_byte
-    assign eng_pos[j] = eng_addr_q[j][POS_W-1:0];
-  end
-
   // STRIDED STORE SCATTER
   vbytes_t              eng_data;
   stripe_t              eng_wdata;
@@ -340,7 +335,7 @@ module sy_vlsu
       logic [VBYTES-1:0] match;
       logic [       8:0] picked;
       for (int j = 0; j < VBYTES; j++) begin
-        match[j] = eng_sel_q[j] && (eng_pos[j] == POS_W'(t));
+        match[j] = eng_sel_q[j] && (eng_pos_q[j] == POS_W'(t));
       end
       picked       = last_match(match, eng_data);
       eng_be[t]    = picked[8];
@@ -399,6 +394,12 @@ module sy_vlsu
   assign eng_load = chain_ready ? slot_done[eng_slot_q] : issue && issue_strided;
   assign eng_slot_d = eng_load ? expand_slot : eng_slot_q;
 
+  // The address registers take every expansion while no selection is left to
+  // make, so their wide load enable never waits for the bank grant. The byte
+  // positions of the running op are kept apart for its last cycles.
+  assign eng_free = !eng_fill_q &&
+      (eng_last_q || !slot_pend_q[eng_slot_q] || !slot_strided_q[eng_slot_q]);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       v1_valid_q     <= 1'b0;
@@ -407,6 +408,7 @@ module sy_vlsu
       slot_store_q   <= '0;
       first_q        <= 1'b0;
       eng_slot_q     <= 1'b0;
+      eng_fill_q     <= 1'b0;
       eng_pend_q     <= '0;
       eng_sel_q      <= '0;
       eng_req_q      <= '0;
@@ -425,7 +427,13 @@ module sy_vlsu
         slot_pend_q <= slot_pend_d;
       end
       eng_slot_q <= eng_slot_d;
-      if (eng_load || (cycle_gnt && pick_next)) begin
+      eng_fill_q <= eng_load;
+      if (eng_load) begin
+        eng_pend_q <= '1;
+        eng_sel_q  <= '0;
+        eng_req_q  <= '0;
+        eng_last_q <= 1'b0;
+      end else if (pick_update) begin
         eng_pend_q <= pick_pend;
         eng_sel_q  <= pick_sel;
         eng_req_q  <= pick_req;
@@ -449,10 +457,15 @@ module sy_vlsu
         sdata_q[k]       <= sdata_i[k];
       end
     end
-    if (eng_load) begin
+    if (eng_free) begin
       eng_addr_q <= byte_addr;
     end
-    if (eng_load || (cycle_gnt && pick_next)) begin
+    if (eng_fill_q) begin
+      for (int j = 0; j < VBYTES; j++) begin
+        eng_pos_q[j] <= eng_addr_q[j][POS_W-1:0];
+      end
+    end
+    if (pick_update) begin
       eng_row_q <= pick_bank_row;
     end
   end
@@ -493,7 +506,7 @@ module sy_vlsu
     end
     if (cycle_gnt && eng_on && !slot_store_q[eng_slot_q]) begin
       v2_sel_q  <= eng_sel_q;
-      v2_epos_q <= eng_pos;
+      v2_epos_q <= eng_pos_q;
     end
   end
 
@@ -587,13 +600,18 @@ module sy_vlsu
   `SY_ASSERT_NEVER(pending_without_packet, !v1_valid_q && slot_pend_q != '0)
   `SY_ASSERT_NEVER(engine_on_contiguous, eng_on && !slot_strided_q[eng_slot_q])
   `SY_ASSERT_NEVER(strided_shares_cycle, active == '1 && slot_strided_q != '0)
-  `SY_ASSERT(strided_has_request, eng_on |-> eng_req_q != '0)
-  `SY_ASSERT(selection_pending, eng_on |-> (eng_sel_q & ~eng_pend_q) == '0 && eng_sel_q != '0)
+  `SY_ASSERT(strided_has_request, eng_on && !eng_fill_q |-> eng_req_q != '0)
+  `SY_ASSERT(selection_pending,
+             eng_on && !eng_fill_q |-> (eng_sel_q & ~eng_pend_q) == '0 && eng_sel_q != '0)
+  `SY_ASSERT(fill_one_cycle, eng_fill_q |=> !eng_fill_q)
+  `SY_ASSERT(load_while_free, eng_load |-> eng_free)
+  `SY_ASSERT_NEVER(fill_accesses_bank, eng_fill_q && (eng_req_q != '0 || eng_sel_q != '0))
   `SY_ASSERT(packet_requests_held, v1_valid_q && !cycle_gnt |=> $stable(v_req_o))
   `SY_ASSERT_KNOWN(issue_known, issue_i)
   `SY_ASSERT_KNOWN(grant_known, v_gnt_i)
   `SY_COVER(strided_multi_cycle, eng_on && cycle_gnt && !eng_last_q)
   `SY_COVER(slots_serialized, v1_valid_q && slot_pend_q == '1 && active != '1)
+  `SY_COVER(fill_hidden, eng_fill_q && v1_valid_q && !eng_on && cycle_gnt)
 `endif
 
 endmodule

@@ -527,8 +527,10 @@ module tb
 
   // BANK STAGE CYCLE MODEL
   // On an otherwise idle DTCM a contiguous slot takes one cycle. A strided slot
-  // serves in cycle k the k-th distinct row of every bank, in the order of first
-  // use, so it takes the largest number of distinct rows in one bank. A store
+  // first spends a cycle on its addresses without a bank access, unless a
+  // contiguous slot of the packet runs ahead of it and covers that cycle. It
+  // then serves in cycle k the k-th distinct row of every bank, in the order of
+  // first use, so it takes the largest number of distinct rows in one bank. A store
   // that leaves bytes of a bank word untouched is a read-modify-write, and the
   // bank is busy in the next cycle, which costs a cycle when the next serve
   // needs that bank.
@@ -538,7 +540,7 @@ module tb
   } serve_t;
 
   function automatic void add_serves(input vq_op_t vop, input logic [VBYTES-1:0] mask,
-                                     inout serve_t serves[$]);
+                                     input bit covered, inout serve_t serves[$]);
     bit store;
     bit strided;
     int unsigned words[DTCM_BANKS][$];
@@ -564,6 +566,7 @@ module tb
       if (words[b].size() > most) most = words[b].size();
     end
     if (!strided) most = 1;
+    if (strided && !covered) serves.push_back('{default: '0});
     for (int k = 0; k < most; k++) begin
       serve_t serve;
       serve = '{default: '0};
@@ -583,11 +586,13 @@ module tb
     serve_t serves[$];
     int unsigned first;
     int unsigned cycles;
+    bit covered;
     logic [DTCM_BANKS-1:0] merging;
     first = (op[1].live && op[1].op.major inside {MJ_VLD, MJ_VLDS} && op[0].live &&
              op[0].op.major inside {MJ_VST, MJ_VSTS, MJ_VSTM}) ? 1 : 0;
-    add_serves(op[first], smask[first], serves);
-    add_serves(op[1-first], smask[1-first], serves);
+    covered = op[first].live && !(op[first].op.major inside {MJ_VLDS, MJ_VSTS});
+    add_serves(op[first], smask[first], 1'b0, serves);
+    add_serves(op[1-first], smask[1-first], covered, serves);
     cycles  = 0;
     merging = '0;
     foreach (serves[n]) begin
