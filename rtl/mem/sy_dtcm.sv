@@ -276,7 +276,10 @@ module sy_dtcm
   // SCALAR READ RETURN
   logic                   s_rd_q;
   logic [      SEL_W-1:0] s_rd_bank_q;
+  // A bank of one scalar word never reads its word select.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [     WORD_W-1:0] s_rd_word_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [DTCM_BANK_W-1:0] s_rd_line;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -295,7 +298,12 @@ module sy_dtcm
   end
 
   assign s_rd_line = bank_rdata[s_rd_bank_q];
-  assign s_rdata_o = s_rd_line[s_rd_word_q*XLEN+:XLEN];
+
+  if (WORDS > 1) begin : g_rd_word
+    assign s_rdata_o = s_rd_line[s_rd_word_q*XLEN+:XLEN];
+  end else begin : g_rd_whole
+    assign s_rdata_o = s_rd_line;
+  end
 
   // DMA READ RETURN
   // Words of one beat may arrive over several cycles. Those that came early
