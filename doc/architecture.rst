@@ -170,6 +170,14 @@ the branch, the loop updates and the start of a scalar memory access happen
 only in the commit cycle. A packet that is not committed has no effect, which
 keeps exceptions and interrupts precise.
 
+A packet holding a branch op, whether its guard passes or not, commits only
+when the vector queue has at least 4 free entries and its three delay packets
+are already in the front end. Until then it waits in EX1, where an interrupt
+can still pre-empt it. Its delay packets can then stall only on scalar bank
+waits, which bounds interrupt entry. An AXI master access goes out only in a
+cycle in which its packet could otherwise commit, and from then on the packet
+is not pre-empted.
+
 Trace signals
 -------------
 

@@ -21,74 +21,74 @@ that covers it, or says that none exists yet.
      - A branch commits and an irq rises. A delay packet holds a vector op while the queue is full behind a strided load that sits on one bank for 128 cycles, or it holds a SYNC. Delay packets cannot be pre-empted, so entry takes over 100 cycles.
      - high
      - SYNC in a delay packet is an illegal packet. A branch packet commits only with at least 4 free queue entries and its delay packets in the front end, and waits pre-emptibly in EX1 until then.
-     - not yet written
+     - ``irq_latency`` (worst case with a full queue of one-bank strided loads behind a branch), ``illegal`` (SYNC in a delay packet)
    * - 2
      - The DMA streams narrow writes to the bank that the branch packet and two delay packets load from, so each scalar access waits 3 cycles and entry reaches 18 to 21 cycles. A 128-bit DMA beat into a 256-bit ITCM line was itself a read-modify-write.
      - high
      - The ITCM is built from 128-bit columns, the small build's DMA writes per-bank words, a scalar bank wait is bounded at 3 cycles, and the handler's first line is fetched into a side buffer at prioritization.
-     - not yet written
+     - ``irq_latency`` (narrow DMA writes into the bank of the delay packets' loads); the bounds are asserted in every test and stressed by ``dv/unit/dtcm``; the SymbiYosys proofs are not yet written
    * - 3
      - ``nmi_i`` stays high past entry, so the NMI is taken again, NRP is overwritten and the handler livelocks. An NMI inside an irq handler copies GIE=0 over the saved enable, so the program resumes with interrupts off.
      - high
      - An NMI-active bit blocks the NMI until RETN, and irq, NMI and exception each save and restore their own enable.
-     - not yet written
+     - ``nmi_hold``, ``irq_nesting``, ``exceptions_nested``
    * - 4
      - An irq pre-empts packet 8 of a 20-packet body on its first pass after packets 9 and 10 were captured, so they are captured twice. A count decremented in EX1 while PA had already chosen the next back-edge runs a one-packet body one extra time.
      - high
      - PA owns the loop state, decides and decrements, tags each packet, and every flush reloads PA from the committed state.
-     - not yet written
+     - ``loop_irq_last``, ``halt_step_loop``, ``irq_random_vector``
    * - 5
      - A one-packet body at the minimum setup distance bubbles because the buffer was read in F0 and the setup committed after the first body packets passed capture. The first back-edge after a return refetched. After a DMA overlay with the same loop addresses the buffer replayed old code.
      - high
      - Setups are pre-decoded in PA, the buffer is read in PA with pass-through, F0 follows the back-edge when the buffer lacks the body, and DMA writes to the ITCM invalidate the buffer.
-     - not yet written
+     - ``backedge_timing`` (one-packet and nested bodies at the minimum setup distance, after a return from a handler that used loops, after an ITCM overlay)
    * - 6
      - A packet with an AXI store and a vector op waits for a full queue, the store goes out, an irq pre-empts the packet and it re-executes after return, so the peripheral sees two writes.
      - medium
      - The AXI request goes out only in the cycle in which the packet could otherwise commit, and the packet is not pre-empted from then on.
-     - not yet written
+     - ``axi_once`` (accesses counted at the slave)
    * - 7
      - An irq handler that uses the MAC cannot restore the 48-bit partial sums of an interrupted FIR.
      - medium
      - Raw slice moves between accumulators and vector registers, moves between lane predicates and vector registers, and a documented save sequence.
-     - not yet written
+     - ``irq_random_vector`` (handlers use VALU, VMAC and loops and save what they use; results equal to an uninterrupted run)
    * - 8
      - ``{[p1] ADD r4; [!p1] SUB r4; ST r4.new}`` picks one producer at decode, so one value of ``p1`` stores the old ``r4``.
      - low
      - Decode forms the candidate vector and EX1 selects the producer that passed its guard.
-     - not yet written
+     - ``dotnew`` (both predicate values), ``dotnew_off``
    * - 9
      - The small-build FIR needs 19 of 16 vector registers, and the accumulator-rotation form needs a 512-packet body. No op starts a new sum.
      - medium
      - Overwrite variants of every MAC form and a clearing move-out, and both FIR schedules written in the ISA document before coding (taps streamed on the small build).
-     - not yet written
+     - ``fir`` and ``fir_dma`` on every build, with the MAC-busy targets checked
    * - 10
      - LOOP0's count is 1 and packet S sets it to 16. S+1 commits its tag with the old count, an irq pre-empts S+2, and the reload gives count 1, so the body runs once.
      - high
      - A packet commits only the loop fields it changed itself.
-     - not yet written
+     - ``loop_count_irq``
    * - 11
      - A move to a loop register reloads the capture pointer and counts under packets that are not flushed, so the next pass replays wrong packets or an inner loop runs one extra iteration.
      - high
      - A move updates only the written field in PA and invalidates the buffer if a start or end changed.
-     - not yet written
+     - ``loop_mvc_capture``, which fails on the large build (listed as a known issue)
    * - 12
      - ``[p0] LOOP0`` over body A followed by ``[!p0] LOOP0`` over body B. With ``p0`` true the pre-decoded second setup replaces A's range, so A runs once.
      - medium
      - A pre-decoded setup is provisional until its guard passes in EX1 and is dropped otherwise.
-     - not yet written
+     - ``loop_guarded_setup``
    * - 13
      - A scalar load in the third delay packet commits in cycle 13, waits 3 cycles for its bank and lands in cycle 18, so a handler reading it could only start in cycle 19.
      - high
      - A scalar load or store in the third delay packet is an illegal packet, and the handler's first packet waits for in-flight loads.
-     - not yet written
+     - ``illegal`` (LD in the third delay packet), ``delay_slot_sls``, ``irq_latency``
    * - 14
      - An exception in a delay packet of a taken branch returns to the delay packet, but the branch is lost and execution falls through.
      - medium
      - EBT and EBD save the pending branch at exception entry, and RETE re-arms it.
-     - not yet written
+     - ``delay_exception``
    * - 15
      - The core is reset alone with an AXI read outstanding, and the old response is taken for the first new access.
      - medium
      - The interface specification requires both AXI peers to be reset with the core, and the master asserts that no response arrives without an outstanding request.
-     - not yet written
+     - assertion in the scalar load-store unit; no test resets the core alone with an access outstanding yet

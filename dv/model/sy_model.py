@@ -210,19 +210,21 @@ class Model:
     def run(self, itcm, dtcm, boot=0, stop=None, replay=(), max_packets=1_000_000):
         self.reset(itcm, dtcm, boot)
         interrupts, bus_errors = {}, set()
+        # Two entries can share a packet index: an NMI taken before the first
+        # packet of an irq handler.
         for entry in replay:
             if entry[0] == 'irq':
-                interrupts[entry[1]] = entry[2]
+                interrupts.setdefault(entry[1], []).append(entry[2])
             elif entry[0] == 'bus_error':
                 bus_errors.add(entry[1])
             else:
-                interrupts[entry[0]] = entry[1]
+                interrupts.setdefault(entry[0], []).append(entry[1])
         self.bus_errors = bus_errors
 
         reason = 'max packets'
         while self.index < max_packets:
-            if self.index in interrupts:
-                self._interrupt(interrupts[self.index])
+            for ident in interrupts.get(self.index, ()):
+                self._interrupt(ident)
             committed = self._step()
             if self.halted:
                 reason = 'double fault'

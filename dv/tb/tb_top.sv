@@ -35,6 +35,11 @@ module tb_top
   m_req_t              m_axi_req;
   m_rsp_t              m_axi_rsp;
   logic                stopped;
+  logic [IRQ_N-1:0]    control_irq;
+  logic                control_nmi;
+  logic                control_run;
+  logic                control_step;
+  logic                control_busy;
 
   // CLOCK
   initial clk = 1'b0;
@@ -54,10 +59,10 @@ module tb_top
     .clk_i       (clk),
     .rst_ni      (rst_n),
     .boot_addr_i (boot_addr),
-    .run_i       (run),
-    .step_i      (step),
-    .irq_i       (irq),
-    .nmi_i       (nmi),
+    .run_i       (run & control_run),
+    .step_i      (step | control_step),
+    .irq_i       (irq | control_irq),
+    .nmi_i       (nmi | control_nmi),
     .irq_ack_o   (irq_ack),
     .irq_ack_id_o(irq_ack_id),
     .halted_o    (halted),
@@ -108,6 +113,26 @@ module tb_top
     .m_rsp_i     (m_axi_rsp)
   );
 
+  tb_control #(
+    .ISSUE_W   (ISSUE_W),
+    .DTCM_BANKS(DTCM_BANKS)
+  ) control (
+    .clk_i       (clk),
+    .rst_ni      (rst_n),
+    .run_i       (run),
+    .boot_addr_i (boot_addr),
+    .halted_i    (halted),
+    .irq_ack_i   (irq_ack),
+    .irq_ack_id_i(irq_ack_id),
+    .exc_valid_i (exc_valid),
+    .exc_cause_i (exc_cause),
+    .irq_o       (control_irq),
+    .nmi_o       (control_nmi),
+    .run_enable_o(control_run),
+    .step_o      (control_step),
+    .busy_o      (control_busy)
+  );
+
   // SETTINGS
   string itcm_file;
   string dtcm_file;
@@ -125,6 +150,7 @@ module tb_top
   int unsigned reset_at = 0;  // cycle of the run at which reset hits the traffic
   int unsigned steps = 0;  // single steps before the free run
   logic dma_check = 1'b0;
+  logic boot_running = 1'b0;  // leave the last reset with run_i already high
 
   longint unsigned cycle = 0;
   int unsigned errors = 0;
@@ -147,23 +173,23 @@ module tb_top
 
   // INTERRUPT DRIVER
   task automatic irq_level(input int id, input logic level);
-    irq[id] = level;
+    irq[id] <= level;
   endtask
 
   task automatic nmi_level(input logic level);
-    nmi = level;
+    nmi <= level;
   endtask
 
   task automatic irq_pulse(input int id, input int cycles);
-    irq[id] = 1'b1;
+    irq[id] <= 1'b1;
     repeat (cycles) @(posedge clk);
-    irq[id] = 1'b0;
+    irq[id] <= 1'b0;
   endtask
 
   task automatic nmi_pulse(input int cycles);
-    nmi = 1'b1;
+    nmi <= 1'b1;
     repeat (cycles) @(posedge clk);
-    nmi = 1'b0;
+    nmi <= 1'b0;
   endtask
 
   // Pulses of random length on random enabled lines until the stop packet.
@@ -293,7 +319,7 @@ module tb_top
     @(negedge clk);
     rst_n = 1'b1;
     @(posedge clk);
-    run = 1'b1;
+    run <= 1'b1;
     dma.traffic_stop = 1'b0;
     fork
       if (traffic_bytes != 0 && traffic_every != 0) dma.stream(traffic_base, traffic_bytes, traffic_every);
@@ -313,9 +339,9 @@ module tb_top
   task automatic single_steps(input int count);
     for (int index = 0; index < count && !stopped; index++) begin
       @(posedge clk);
-      step = 1'b1;
+      step <= 1'b1;
       @(posedge clk);
-      step = 1'b0;
+      step <= 1'b0;
       repeat (2) @(posedge clk);
       wait_halted("after a step");
     end
@@ -327,7 +353,8 @@ module tb_top
     if (reason != "") fail(reason);
     if (log_file != "") monitor.write_log(log_file);
     monitor.print_mac_busy();
-    errors += dma.errors + checks.failures + monitor.errors;
+    control.report();
+    errors += dma.errors + checks.failures + monitor.errors + control.errors;
     $display("tb: %0d cycles, %0d errors, %0d master port beats", cycle, errors,
              memory.accesses);
     if (errors != 0) $error("tb: FAILED");
@@ -368,6 +395,7 @@ module tb_top
     void'($value$plusargs("reset_at=%d", reset_at));
     void'($value$plusargs("step=%d", steps));
     dma_check = $test$plusargs("dma_check");
+    boot_running = $test$plusargs("boot_running");
     if (irq_hold == 0) irq_hold = 1;
     if (traffic_bytes != 0 && (traffic_base % TRAFFIC_ALIGN != 0
                                || traffic_bytes % TRAFFIC_ALIGN != 0)) begin
@@ -385,6 +413,11 @@ module tb_top
     load_images();
     if (dma_check) check_itcm(ITCM_BYTES);
     if (!halted) fail("core not halted before run_i");
+    if (boot_running) begin
+      @(negedge clk);
+      run <= 1'b1;
+      apply_reset(4);
+    end
 
     fork
       random_interrupts();
@@ -394,7 +427,7 @@ module tb_top
 
     single_steps(steps);
     @(posedge clk);
-    run = 1'b1;
+    run <= 1'b1;
 
     if (reset_at != 0) begin
       repeat (reset_at) @(posedge clk);
@@ -402,11 +435,12 @@ module tb_top
     end
 
     // The core leaves halted_o low while it runs, so a rise before the stop
-    // packet is a double fault or an unexpected halt.
+    // packet is a double fault or an unexpected halt, unless a planned halt
+    // or the resume after a double fault keeps the control block busy.
     repeat (4) @(posedge clk);
-    while (!stopped && !halted) @(posedge clk);
+    while ((!stopped && !halted) || control_busy) @(posedge clk);
     if (!stopped) fail("core halted before the stop packet committed");
-    run = 1'b0;
+    run <= 1'b0;
     wait_halted("after run_i fell");
 
     dma.traffic_stop = 1'b1;

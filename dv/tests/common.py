@@ -22,6 +22,8 @@ class Case:
     traffic: Optional[tuple] = None  # (base, bytes) of background DMA traffic
     axi_error: Optional[tuple] = None  # (base, bytes, resp) on the master port
     check: Optional[Callable] = None  # check(dtcm, params) -> list of messages
+    sim_check: Optional[Callable] = None  # sim_check(case_dir, result, params) -> list of messages
+    end: str = 'stop'  # how the model run must end ('double fault' for a planned one)
 
 
 def program(params):
@@ -126,3 +128,69 @@ def load_vectors(prog, params, base_reg, base, registers, seed=1):
     for reg in registers:
         emit(prog, isa.vld(reg, base_reg, vbytes // 4, e=2, pi=True))
     vector_fill(prog, 3)
+
+
+# INTERRUPTS AND CONTROL
+NMI_LINE = 16  # line number of the NMI in the testbench's scripts and in the log
+
+
+def irq_script(*raises):
+    """+irq_script from (pc, count, line, delay_min, delay_max, hold, release_pc) tuples.
+
+    count 0 raises on every commit of pc. hold 0 keeps the line high until its
+    acknowledge, or until release_pc commits when that is not 0.
+    """
+    return '+irq_script=' + ','.join(
+        f'{pc:x}:{count}:{line}:{low}:{high}:{hold}:{release:x}'
+        for pc, count, line, low, high, hold, release in raises)
+
+
+def address_list(name, *pairs):
+    """A plusarg of address pairs such as +zero_backedge=end:start,..."""
+    return f'+{name}=' + ','.join(':'.join(f'{value:x}' for value in pair) for pair in pairs)
+
+
+def wait_loop(prog, count):
+    """About count cycles of one-packet LOOP0 passes, which leave LC0 at 0."""
+    emit(prog, isa.loopi(0, 3, 0, min(count, 127)))
+    nops(prog, 2)
+    emit(prog, isa.nop())
+
+
+def log_events(case_dir, kind):
+    """(packet, value, pc) of the I or X lines of the testbench's write log."""
+    events = []
+    path = case_dir / 'rtl.log'
+    if path.is_file():
+        for line in path.read_text().splitlines():
+            fields = line.split()
+            if len(fields) == 4 and fields[1] == kind:
+                events.append((int(fields[0]), int(fields[2]), int(fields[3], 16)))
+    return events
+
+
+def sim_lines(case_dir, prefix):
+    path = case_dir / 'sim.log'
+    text = path.read_text() if path.is_file() else ''
+    return [line for line in text.splitlines() if line.startswith(prefix)]
+
+
+def model_run(prog, params, stop='stop', boot=BOOT, replay=()):
+    """The program on the reference model, by default without interrupts."""
+    from dv.model import sy_model
+    model = sy_model.Model({key: params[key] for key in
+                            ('issue_w', 'vlen', 'n_salu', 'itcm_bytes', 'dtcm_bytes')}, quiet=True)
+    return model.run(prog.image(params['itcm_bytes']), prog.dtcm_image(params['dtcm_bytes']),
+                     boot, prog.labels[stop], replay)
+
+
+def read_words(dtcm, address, count, width=4):
+    return [int.from_bytes(dtcm[address + width * k:address + width * (k + 1)], 'little')
+            for k in range(count)]
+
+
+def expect_words(dtcm, address, expected, what):
+    found = read_words(dtcm, address, len(expected))
+    if found != list(expected):
+        return [f'{what}: {[hex(v) for v in found]}, expected {[hex(v) for v in expected]}']
+    return []
