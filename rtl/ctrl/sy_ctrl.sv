@@ -201,9 +201,20 @@ module sy_ctrl
 
   // A packet at a boundary waits for the handler line once an interrupt is
   // chosen. Letting a branch packet commit instead would add a whole shadow
-  // to the entry latency.
+  // to the entry latency. The take also waits for a second cycle of ready,
+  // because dispatch registers the address sums of the handler packet.
+  logic vec_ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vec_ready_q <= 1'b0;
+    end else begin
+      vec_ready_q <= vec_ready_i;
+    end
+  end
+
   assign irq_due = (state_q == ST_RUN) && run_i && best_valid && boundary && !exc_any && !rearm_go;
-  assign irq_take = irq_due && vec_ready_i;
+  assign irq_take = irq_due && vec_ready_i && vec_ready_q;
 
   assign commit = running && ex_valid && !exc_any && !vec_hold && !ctl_hold_i && !sls_hold_i &&
       !entry_hold && !halt_take && !irq_due && !rearm_go;

@@ -271,6 +271,26 @@ module sy_dispatch
     end
   end
 
+  // HANDLER ENTRY SUMS
+  // The side buffer packet holds still while fetch reports it ready, and the
+  // control unit takes an interrupt only after a full cycle of ready. The
+  // packet's address sums are therefore registered, so that synthesis cannot
+  // share one adder between the two decoders behind the late handler select.
+  logic     [2:0][XLEN-1:0] vec_sums_d;
+  logic     [2:0][XLEN-1:0] vec_sums_q;
+  dec_pkt_t                 vec_dec;
+
+  assign vec_sums_d = {dec_pkt[1].ctl.target, dec_pkt[1].ctl.loop_start, dec_pkt[1].ctl.loop_end};
+
+  always_ff @(posedge clk_i) begin
+    vec_sums_q <= vec_sums_d;
+  end
+
+  always_comb begin
+    vec_dec = dec_pkt[1];
+    {vec_dec.ctl.target, vec_dec.ctl.loop_start, vec_dec.ctl.loop_end} = vec_sums_q;
+  end
+
   // EX1 REGISTER
   dec_pkt_t ex_pkt_q;
 
@@ -278,7 +298,7 @@ module sy_dispatch
     if (!rst_ni) begin
       ex_pkt_q <= '0;
     end else if (redirect_i.valid) begin
-      ex_pkt_q <= redirect_i.vec ? dec_pkt[1] : '0;
+      ex_pkt_q <= redirect_i.vec ? vec_dec : '0;
     end else if (!ex_stall_i) begin
       ex_pkt_q <= dec_pkt[0];
     end
@@ -298,6 +318,7 @@ module sy_dispatch
              pkt_i.valid && !pkt_i.exc |-> (pkt_i.op_valid & (pkt_i.op_valid + 1'b1)) == '0)
   `SY_ASSERT(op_valid_in_width, pkt_i.valid && !pkt_i.exc |-> (pkt_i.op_valid & ~SlotMask) == '0)
   `SY_ASSERT(vec_pkt_present, redirect_i.valid && redirect_i.vec |-> vec_pkt_i.valid)
+  `SY_ASSERT(vec_sums_current, redirect_i.valid && redirect_i.vec |-> vec_sums_q == vec_sums_d)
   `SY_ASSERT(stall_only_with_packet, ex_stall_i |-> ex_pkt_q.valid)
   `SY_ASSERT(stall_holds, ex_stall_i && !redirect_i.valid |=> $stable(ex_pkt_q))
   // verilator lint_on SYNCASYNCNET

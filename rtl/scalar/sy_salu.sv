@@ -31,13 +31,48 @@ module sy_salu
   assign shamt = b[SHAMT_W-1:0];
 
   // COMPARES
+  // The predicate result feeds branch guards through .new, so the compare is
+  // built as a prefix tree over bit pairs, sharing the low 31 bits between the
+  // signed and unsigned forms.
+  localparam int unsigned LOW_W = XLEN - 1;
+  localparam int unsigned LEVELS = $clog2(LOW_W);
+
+  logic [LEVELS:0][LOW_W-1:0] tree_eq;
+  logic [LEVELS:0][LOW_W-1:0] tree_lt;
+  logic sign_eq;
+  logic low_eq;
+  logic low_lt;
   logic equal;
   logic less_signed;
   logic less_unsigned;
 
-  assign equal = (a == b);
-  assign less_signed = ($signed(a) < $signed(b));
-  assign less_unsigned = (a < b);
+  always_comb begin
+    tree_eq = '0;
+    tree_lt = '0;
+    tree_eq[0] = ~(a[LOW_W-1:0] ^ b[LOW_W-1:0]);
+    tree_lt[0] = ~a[LOW_W-1:0] & b[LOW_W-1:0];
+    for (int unsigned level = 0; level < LEVELS; level++) begin
+      for (int unsigned i = 0; i < LOW_W; i++) begin
+        if ((i % (2 << level)) == 0) begin
+          if (i + (1 << level) < LOW_W) begin
+            tree_eq[level+1][i] = tree_eq[level][i+(1<<level)] && tree_eq[level][i];
+            tree_lt[level+1][i] = tree_lt[level][i+(1<<level)] ||
+                (tree_eq[level][i+(1<<level)] && tree_lt[level][i]);
+          end else begin
+            tree_eq[level+1][i] = tree_eq[level][i];
+            tree_lt[level+1][i] = tree_lt[level][i];
+          end
+        end
+      end
+    end
+  end
+
+  assign sign_eq = (a[XLEN-1] == b[XLEN-1]);
+  assign low_eq = tree_eq[LEVELS][0];
+  assign low_lt = tree_lt[LEVELS][0];
+  assign equal = sign_eq && low_eq;
+  assign less_unsigned = (!a[XLEN-1] && b[XLEN-1]) || (sign_eq && low_lt);
+  assign less_signed = (a[XLEN-1] && !b[XLEN-1]) || (sign_eq && low_lt);
 
   // MULTIPLIER
   // One 17x17 signed multiplier serves MPY and MPYU by extending each half.

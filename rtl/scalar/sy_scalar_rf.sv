@@ -1,4 +1,6 @@
 // Scalar register file, 32 registers of 32 bits built from flops.
+`include "sy_assert.svh"
+
 module sy_scalar_rf
   import sy_pkg::*;
 #(
@@ -11,15 +13,55 @@ module sy_scalar_rf
 );
 
   logic [NUM_SREGS-1:0][XLEN-1:0] regs_q;
-  logic [NUM_SREGS-1:0][XLEN-1:0] regs_d;
+  logic [NUM_SREGS-1:0][XLEN-1:0] regs_view;
 
-  // WRITE PORTS
+  // WRITE PORT REGISTERS
+  // The writes are registered and land in the array a cycle later, and reads
+  // see the array with them applied. The file behaves as if written at the
+  // edge, but the late EX1 results and commit end at a flop instead of going
+  // through the write select. The winning port of every register is resolved
+  // before the edge, so a read adds one AND-OR level.
+  logic [NUM_SREGS-1:0][N_WR-1:0] win_d;
+  logic [NUM_SREGS-1:0][N_WR-1:0] win_q;
+  logic [NUM_SREGS-1:0]           keep_q;
+  logic [     N_WR-1:0][XLEN-1:0] data_q;
+
   // A later port wins when two ports hit one register in a cycle.
   always_comb begin
-    regs_d = regs_q;
+    win_d = '0;
+    for (int unsigned r = 0; r < NUM_SREGS; r++) begin
+      for (int unsigned port = 0; port < N_WR; port++) begin
+        if (wr_i[port].we && wr_i[port].addr == SREG_AW'(r)) begin
+          win_d[r] = N_WR'(1) << port;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      win_q  <= '0;
+      keep_q <= '1;
+    end else begin
+      win_q <= win_d;
+      for (int unsigned r = 0; r < NUM_SREGS; r++) begin
+        keep_q[r] <= win_d[r] == '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
     for (int unsigned port = 0; port < N_WR; port++) begin
-      if (wr_i[port].we) begin
-        regs_d[wr_i[port].addr] = wr_i[port].data;
+      data_q[port] <= wr_i[port].data;
+    end
+  end
+
+  // READ VIEW
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_SREGS; r++) begin
+      regs_view[r] = regs_q[r] & {XLEN{keep_q[r]}};
+      for (int unsigned port = 0; port < N_WR; port++) begin
+        regs_view[r] |= data_q[port] & {XLEN{win_q[r][port]}};
       end
     end
   end
@@ -28,12 +70,21 @@ module sy_scalar_rf
     if (!rst_ni) begin
       regs_q <= '0;
     end else begin
-      regs_q <= regs_d;
+      regs_q <= regs_view;
     end
   end
 
   for (genvar r = 0; r < NUM_SREGS; r++) begin : g_read
-    assign regs_o[r] = regs_q[r];
+    assign regs_o[r] = regs_view[r];
   end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // verilator lint_off SYNCASYNCNET
+  for (genvar r = 0; r < NUM_SREGS; r++) begin : g_check
+    `SY_ASSERT(one_winner, $onehot0(win_q[r]) && keep_q[r] == (win_q[r] == '0))
+  end
+  // verilator lint_on SYNCASYNCNET
+`endif
 
 endmodule

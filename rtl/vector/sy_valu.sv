@@ -6,18 +6,20 @@ module sy_valu
 #(
     parameter int unsigned VLEN = 128,
     localparam int unsigned VBYTES = VLEN / 8,
-    localparam int unsigned COUNT_W = 6
+    localparam int unsigned COUNT_W = 6,
+    localparam int unsigned N_WIDTHS = 3
 ) (
     input  logic               clk_i,
     input  logic               rst_ni,
-    input  logic               valid_i,   // a VALU-class op is in V1
+    input  logic               valid_i,                  // a VALU-class op is in V1
     input  logic [        2:0] major_i,
     input  logic [        6:0] body_i,
     input  logic [   VLEN-1:0] a_i,
-    input  logic [   VLEN-1:0] b_i,       // vb, or the broadcast scalar
-    input  logic [COUNT_W-1:0] count_i,   // shift count, clamped to 33
+    input  logic [   VLEN-1:0] b_i,                      // vb, or the broadcast scalar
+    input  logic [COUNT_W-1:0] left_count_i [N_WIDTHS],  // clamped to 8, 16 and 32
+    input  logic [COUNT_W-1:0] right_count_i[N_WIDTHS],  // clamped to 9, 17 and 33
     output logic [   VLEN-1:0] result_o,
-    output logic [ VBYTES-1:0] flags_o    // compare result, one bit per byte
+    output logic [ VBYTES-1:0] flags_o                   // compare result, one bit per byte
 );
 
   localparam int unsigned WORDS = VLEN / 32;
@@ -86,19 +88,20 @@ module sy_valu
     sy_valu_lane #(
         .WIDTH(8)
     ) u_lane (
-        .a_i         (a_i[8*i+:8]),
-        .b_i         (b_i[8*i+:8]),
-        .shift_i     (shift),
-        .fn_i        (fn),
-        .sat_i       (sat),
-        .unsigned_i  (unsigned_op),
-        .imag_i      (1'b0),
-        .shift_kind_i(shift_kind),
-        .rnd_i       (rnd),
-        .count_i     (count_i),
-        .cond_i      (cond),
-        .result_o    (result8[8*i+:8]),
-        .flag_o      (flag8[i])
+        .a_i          (a_i[8*i+:8]),
+        .b_i          (b_i[8*i+:8]),
+        .shift_i      (shift),
+        .fn_i         (fn),
+        .sat_i        (sat),
+        .unsigned_i   (unsigned_op),
+        .imag_i       (1'b0),
+        .shift_kind_i (shift_kind),
+        .rnd_i        (rnd),
+        .left_count_i (left_count_i[0]),
+        .right_count_i(right_count_i[0]),
+        .cond_i       (cond),
+        .result_o     (result8[8*i+:8]),
+        .flag_o       (flag8[i])
     );
   end
 
@@ -107,19 +110,20 @@ module sy_valu
     sy_valu_lane #(
         .WIDTH(16)
     ) u_lane (
-        .a_i         (a_i[16*i+:16]),
-        .b_i         (b_i[16*i+:16]),
-        .shift_i     (shift),
-        .fn_i        (fn),
-        .sat_i       (sat),
-        .unsigned_i  (unsigned_op),
-        .imag_i      (1'(i % 2)),
-        .shift_kind_i(shift_kind),
-        .rnd_i       (rnd),
-        .count_i     (count_i),
-        .cond_i      (cond),
-        .result_o    (result16[16*i+:16]),
-        .flag_o      (flag16[i])
+        .a_i          (a_i[16*i+:16]),
+        .b_i          (b_i[16*i+:16]),
+        .shift_i      (shift),
+        .fn_i         (fn),
+        .sat_i        (sat),
+        .unsigned_i   (unsigned_op),
+        .imag_i       (1'(i % 2)),
+        .shift_kind_i (shift_kind),
+        .rnd_i        (rnd),
+        .left_count_i (left_count_i[1]),
+        .right_count_i(right_count_i[1]),
+        .cond_i       (cond),
+        .result_o     (result16[16*i+:16]),
+        .flag_o       (flag16[i])
     );
   end
 
@@ -127,19 +131,20 @@ module sy_valu
     sy_valu_lane #(
         .WIDTH(32)
     ) u_lane (
-        .a_i         (a_i[32*i+:32]),
-        .b_i         (b_i[32*i+:32]),
-        .shift_i     (shift),
-        .fn_i        (fn),
-        .sat_i       (sat),
-        .unsigned_i  (unsigned_op),
-        .imag_i      (1'b0),
-        .shift_kind_i(shift_kind),
-        .rnd_i       (rnd),
-        .count_i     (count_i),
-        .cond_i      (cond),
-        .result_o    (result32[32*i+:32]),
-        .flag_o      (flag32[i])
+        .a_i          (a_i[32*i+:32]),
+        .b_i          (b_i[32*i+:32]),
+        .shift_i      (shift),
+        .fn_i         (fn),
+        .sat_i        (sat),
+        .unsigned_i   (unsigned_op),
+        .imag_i       (1'b0),
+        .shift_kind_i (shift_kind),
+        .rnd_i        (rnd),
+        .left_count_i (left_count_i[2]),
+        .right_count_i(right_count_i[2]),
+        .cond_i       (cond),
+        .result_o     (result32[32*i+:32]),
+        .flag_o       (flag32[i])
     );
   end
 

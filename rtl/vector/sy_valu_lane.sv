@@ -7,14 +7,15 @@ module sy_valu_lane
 ) (
     input  logic         [  WIDTH-1:0] a_i,
     input  logic         [  WIDTH-1:0] b_i,
-    input  logic                       shift_i,       // result from the shifter
+    input  logic                       shift_i,        // result from the shifter
     input  varith_fn_e                 fn_i,
     input  logic                       sat_i,
-    input  logic                       unsigned_i,    // MINU, MAXU, LTU, GEU
-    input  logic                       imag_i,        // odd lane of a complex pair
+    input  logic                       unsigned_i,     // MINU, MAXU, LTU, GEU
+    input  logic                       imag_i,         // odd lane of a complex pair
     input  vshift_kind_e               shift_kind_i,
     input  rnd_e                       rnd_i,
-    input  logic         [COUNT_W-1:0] count_i,       // shift count, at most 33
+    input  logic         [COUNT_W-1:0] left_count_i,   // at most WIDTH
+    input  logic         [COUNT_W-1:0] right_count_i,  // at most WIDTH + 1
     input  cond_e                      cond_i,
     output logic         [  WIDTH-1:0] result_o,
     output logic                       flag_o
@@ -23,7 +24,6 @@ module sy_valu_lane
   localparam logic [WIDTH-1:0] MAX_VALUE = {1'b0, {(WIDTH - 1) {1'b1}}};
   localparam logic [WIDTH-1:0] MIN_VALUE = {1'b1, {(WIDTH - 1) {1'b0}}};
   localparam logic [COUNT_W-1:0] LEFT_LIMIT = COUNT_W'(WIDTH);
-  localparam logic [COUNT_W-1:0] RIGHT_LIMIT = COUNT_W'(WIDTH + 1);
 
   function automatic logic [WIDTH-1:0] saturate(input logic [WIDTH:0] value, input logic sat);
     if (sat && (value[WIDTH] != value[WIDTH-1])) begin
@@ -70,18 +70,16 @@ module sy_valu_lane
   end
 
   // LEFT SHIFT
-  logic [COUNT_W-1:0] left_count;
   logic [WIDTH-1:0] left_wrapped;
   logic [WIDTH-1:0] top_mask;
   logic left_overflow;
   logic [WIDTH-1:0] left_result;
 
-  // The top left_count + 1 bits must all equal the sign for the saturating
+  // The top left_count_i + 1 bits must all equal the sign for the saturating
   // shift to be exact. A count at or above the width overflows unless a is 0.
-  assign left_count = (count_i > LEFT_LIMIT) ? LEFT_LIMIT : count_i;
-  assign left_wrapped = a_i << left_count;
-  assign top_mask = ({WIDTH{1'b1}} << (COUNT_W'(WIDTH - 1) - left_count)) & MAX_VALUE;
-  assign left_overflow = (left_count == LEFT_LIMIT) ? (a_i != '0) :
+  assign left_wrapped = a_i << left_count_i;
+  assign top_mask = ({WIDTH{1'b1}} << (COUNT_W'(WIDTH - 1) - left_count_i)) & MAX_VALUE;
+  assign left_overflow = (left_count_i == LEFT_LIMIT) ? (a_i != '0) :
       (((a_i ^ {WIDTH{a_i[WIDTH-1]}}) & top_mask) != '0);
 
   always_comb begin
@@ -94,8 +92,7 @@ module sy_valu_lane
 
   // RIGHT SHIFT WITH ROUNDING
   // Counts above WIDTH + 1 give the same result as WIDTH + 1 in every
-  // rounding mode, so the shifter stops there.
-  logic [COUNT_W-1:0] right_count;
+  // rounding mode, so the count arrives clamped there.
   logic [WIDTH:0] right_in;
   logic [WIDTH:0] shifted;
   logic [WIDTH:0] below_count;
@@ -105,10 +102,9 @@ module sy_valu_lane
   logic round_up;
   logic [WIDTH-1:0] right_result;
 
-  assign right_count = (count_i > RIGHT_LIMIT) ? RIGHT_LIMIT : count_i;
   assign right_in = {(shift_kind_i == VSK_SRA) & a_i[WIDTH-1], a_i};
-  assign shifted = $signed(right_in) >>> right_count;
-  assign below_count = ~({(WIDTH + 1) {1'b1}} << right_count);
+  assign shifted = $signed(right_in) >>> right_count_i;
+  assign below_count = ~({(WIDTH + 1) {1'b1}} << right_count_i);
   assign below_half = below_count >> 1;
   assign half_bit = (right_in & below_count & ~below_half) != '0;
   assign sticky = (right_in & below_half) != '0;

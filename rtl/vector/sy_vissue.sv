@@ -58,6 +58,7 @@ module sy_vissue
   localparam int unsigned WR_VMAC = 1;
   localparam int unsigned WR_VLD0 = 2;
   localparam int unsigned COUNT_W = 6;
+  localparam int unsigned N_WIDTHS = 3;  // int8, int16, int32 lanes
   localparam logic [XLEN-1:0] COUNT_LIMIT = 33;
   localparam int unsigned LANE_AW = $clog2(MAC_LANES);
 
@@ -74,12 +75,14 @@ module sy_vissue
   logic [LPRED_AW-1:0] lp_idx;
   logic [VBYTES-1:0] lp_data;
 
+  logic [NUM_VREGS-1:0] wr_sel[N_VWR];  // one-hot write enable of each port
+
   // Two ports never hit one register in a cycle under the shadow rules. The
   // higher port still wins, which keeps a broken program deterministic.
   for (genvar r = 0; r < NUM_VREGS; r++) begin : g_vreg
     always_ff @(posedge clk_i) begin
       for (int p = 0; p < N_VWR; p++) begin
-        if (wr_we[p] && wr_idx[p] == VREG_AW'(r)) begin
+        if (wr_sel[p][r]) begin
           vreg_q[r] <= wr_data[p];
         end
       end
@@ -200,27 +203,56 @@ module sy_vissue
     end
   end
 
+  // Each lane width gets its shift counts already clamped, so the compares
+  // stay out of V1 and the V1 count registers drive one width each.
+  logic [COUNT_W-1:0] left_count [N_WIDTHS];
+  logic [COUNT_W-1:0] right_count[N_WIDTHS];
+
+  for (genvar w = 0; w < N_WIDTHS; w++) begin : g_count
+    localparam logic [COUNT_W-1:0] LEFT_LIMIT = COUNT_W'(8 << w);
+    localparam logic [COUNT_W-1:0] RIGHT_LIMIT = LEFT_LIMIT + 1'b1;
+
+    assign left_count[w]  = (valu_count > LEFT_LIMIT) ? LEFT_LIMIT : valu_count;
+    assign right_count[w] = (valu_count > RIGHT_LIMIT) ? RIGHT_LIMIT : valu_count;
+  end
+
   // VALU V1 REGISTER
+  // The ALU and the permute unit each get their own operand copy, loaded only
+  // for their own class, to keep the fan-out of the V1 registers low. The
+  // destination is decoded at VR for the same reason.
   logic valu_issue;
+  logic alu_load;
+  logic perm_load;
   logic v1_valid_q;
   valu_write_t v1_dec_q;
+  logic [NUM_VREGS-1:0] v1_vd_sel_q;  // VALU destination, zero when idle
   logic [2:0] v1_major_q;
   logic [6:0] v1_body_q;
-  logic [VLEN-1:0] v1_a_q;
-  logic [VLEN-1:0] v1_b_q;
+  logic [VLEN-1:0] v1_alu_a_q;
+  logic [VLEN-1:0] v1_alu_b_q;
+  logic [VLEN-1:0] v1_perm_a_q;
+  logic [VLEN-1:0] v1_perm_b_q;
   logic [VBYTES-1:0] v1_lpa_q;
   logic [VBYTES-1:0] v1_lpb_q;
   logic [XLEN-1:0] v1_scalar_q;
-  logic [COUNT_W-1:0] v1_count_q;
+  logic [COUNT_W-1:0] v1_left_count_q[N_WIDTHS];
+  logic [COUNT_W-1:0] v1_right_count_q[N_WIDTHS];
   logic [SEQ_W-1:0] v1_seq_q;
 
   assign valu_issue = issue && head_i.valu.live;
+  assign alu_load   = valu_issue && !valu_dec.wr.perm;
+  assign perm_load  = valu_issue && valu_dec.wr.perm;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      v1_valid_q <= 1'b0;
+      v1_valid_q  <= 1'b0;
+      v1_vd_sel_q <= '0;
     end else begin
-      v1_valid_q <= valu_issue;
+      v1_valid_q  <= valu_issue;
+      v1_vd_sel_q <= '0;
+      if (valu_issue && valu_dec.wr.we_v) begin
+        v1_vd_sel_q[valu_dec.wr.vd] <= 1'b1;
+      end
     end
   end
 
@@ -229,13 +261,26 @@ module sy_vissue
       v1_dec_q    <= valu_dec.wr;
       v1_major_q  <= valu_op.major;
       v1_body_q   <= valu_op.body[6:0];
-      v1_a_q      <= vreg_q[valu_dec.va];
-      v1_b_q      <= valu_b;
       v1_lpa_q    <= lpred_q[valu_dec.lpa];
       v1_lpb_q    <= lpred_q[valu_dec.lpb];
       v1_scalar_q <= valu_scalar;
-      v1_count_q  <= valu_count;
       v1_seq_q    <= head_i.seq;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (alu_load) begin
+      v1_alu_a_q <= vreg_q[valu_dec.va];
+      v1_alu_b_q <= valu_b;
+      v1_left_count_q <= left_count;
+      v1_right_count_q <= right_count;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (perm_load) begin
+      v1_perm_a_q <= vreg_q[valu_dec.va];
+      v1_perm_b_q <= valu_b;
     end
   end
 
@@ -248,16 +293,17 @@ module sy_vissue
   sy_valu #(
       .VLEN(VLEN)
   ) u_valu (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .valid_i (v1_valid_q && !v1_dec_q.perm),
-      .major_i (v1_major_q),
-      .body_i  (v1_body_q[6:0]),
-      .a_i     (v1_a_q),
-      .b_i     (v1_b_q),
-      .count_i (v1_count_q),
-      .result_o(alu_result),
-      .flags_o (alu_flags)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .valid_i      (v1_valid_q && !v1_dec_q.perm),
+      .major_i      (v1_major_q),
+      .body_i       (v1_body_q[6:0]),
+      .a_i          (v1_alu_a_q),
+      .b_i          (v1_alu_b_q),
+      .left_count_i (v1_left_count_q),
+      .right_count_i(v1_right_count_q),
+      .result_o     (alu_result),
+      .flags_o      (alu_flags)
   );
 
   sy_vperm #(
@@ -268,8 +314,8 @@ module sy_vissue
       .valid_i    (v1_valid_q && v1_dec_q.perm),
       .major_i    (v1_major_q),
       .body_i     (v1_body_q[6:0]),
-      .a_i        (v1_a_q),
-      .b_i        (v1_b_q),
+      .a_i        (v1_perm_a_q),
+      .b_i        (v1_perm_b_q),
       .lpa_i      (v1_lpa_q),
       .lpb_i      (v1_lpb_q),
       .scalar_i   (v1_scalar_q),
@@ -281,6 +327,7 @@ module sy_vissue
   assign wr_idx[WR_VALU] = v1_dec_q.vd;
   assign wr_data[WR_VALU] = v1_dec_q.perm ? perm_result : alu_result;
   assign wr_seq[WR_VALU] = v1_seq_q;
+  assign wr_sel[WR_VALU] = v1_vd_sel_q;
 
   assign lp_we = v1_valid_q && v1_dec_q.we_lp;
   assign lp_idx = v1_dec_q.lpd;
@@ -338,6 +385,11 @@ module sy_vissue
       .busy_o     (vmac_busy)
   );
 
+  always_comb begin
+    wr_sel[WR_VMAC] = '0;
+    wr_sel[WR_VMAC][wr_idx[WR_VMAC]] = wr_we[WR_VMAC];
+  end
+
   // VECTOR LOAD-STORE SLOTS
   // A store reads vs at VR, and VSTM also reads its lane predicate as the
   // byte mask. Other ops get a full mask.
@@ -357,6 +409,11 @@ module sy_vissue
     assign wr_idx[WR_VLD0+k] = vld_vd_i[k];
     assign wr_data[WR_VLD0+k] = vld_data_i[k];
     assign wr_seq[WR_VLD0+k] = vld_seq_i[k];
+
+    always_comb begin
+      wr_sel[WR_VLD0+k] = '0;
+      wr_sel[WR_VLD0+k][vld_vd_i[k]] = vld_we_i[k];
+    end
   end
 
   // LANE EXTRACT
@@ -374,12 +431,7 @@ module sy_vissue
   assign vext_data_o = vext_data_q;
 
   // STATUS
-  always_comb begin
-    pend_mask_o = vmac_pend;
-    if (v1_valid_q && v1_dec_q.we_v) begin
-      pend_mask_o[v1_dec_q.vd] = 1'b1;
-    end
-  end
+  assign pend_mask_o = vmac_pend | v1_vd_sel_q;
 
   assign idle_o = !v1_valid_q && !vmac_busy;
 
@@ -414,6 +466,9 @@ module sy_vissue
   `SY_ASSERT(VmacSlotClass, !vmac_issue || vmac_op.cls == CLS_VMAC)
   `SY_ASSERT(VlsSlotClass, !issue || !head_i.vls[0].live || head_i.vls[0].op.cls == CLS_VLS)
   `SY_ASSERT(VlsSlot1Class, !issue || !head_i.vls[1].live || head_i.vls[1].op.cls == CLS_VLS)
+
+  `SY_ASSERT(ValuSelectMatches,
+             v1_vd_sel_q == (wr_we[WR_VALU] ? NUM_VREGS'(1) << wr_idx[WR_VALU] : '0))
 
   for (genvar p = 0; p < N_VWR; p++) begin : g_port_check
     for (genvar q = p + 1; q < N_VWR; q++) begin : g_pair

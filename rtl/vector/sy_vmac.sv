@@ -31,6 +31,8 @@ module sy_vmac
     output logic                 busy_o
 );
 
+  localparam int unsigned X_W = 17;  // multiplicand, one bit wider to hold a negated int16
+  localparam int unsigned Y_W = 16;
   localparam int unsigned PROD_W = 32;
   localparam int unsigned SUM_W = 33;
   localparam int unsigned SLICE_W = 16;
@@ -44,14 +46,14 @@ module sy_vmac
   } mul_mode_e;
 
   typedef struct packed {
-    logic               mac;       // accumulating form, VMAC to VCMUL
-    logic               wr_vreg;   // VMOVA or VACCR out
+    logic               mac;        // accumulating form, VMAC to VCMUL
+    logic               wr_vreg;    // VMOVA or VACCR out
     logic               ow;
     mul_mode_e          mode;
     logic               conj;
     logic               movea;
-    logic               read_out;  // VACCR out
-    logic               write_in;  // VACCR in
+    logic               read_out;   // VACCR out
+    logic               write_in;   // VACCR in
     logic [ACC_AW-1:0]  ac;
     logic [VREG_AW-1:0] vd;
     logic [4:0]         shift;
@@ -59,6 +61,7 @@ module sy_vmac
     logic               sat;
     logic               clear;
     logic [1:0]         slice;
+    logic               acc_write;
   } mac_ctrl_t;
 
   // DECODE (VR)
@@ -102,14 +105,68 @@ module sy_vmac
       end
       default:                     ;
     endcase
+
+    ctrl.acc_write = ctrl.mac || ctrl.write_in || (ctrl.movea && ctrl.clear);
+  end
+
+  // OPERANDS (VR)
+  // Lane i has two multipliers. For a complex pair the even lane forms
+  // ar*br and ai*bi, the odd lane ar*bi and ai*br. The operands are chosen
+  // and, for the subtracting forms of VCMUL, negated here, so that V1 holds
+  // only the multiplier array and V2 only adds the two products.
+  logic [LANES-1:0][X_W-1:0] x0;
+  logic [LANES-1:0][Y_W-1:0] y0;
+  logic [LANES-1:0][X_W-1:0] x1;
+  logic [LANES-1:0][Y_W-1:0] y1;
+
+  for (genvar i = 0; i < LANES; i++) begin : g_operands
+    localparam int unsigned PAIR = i - (i % 2);
+
+    logic signed [X_W-1:0] real_a;
+    logic signed [X_W-1:0] imag_a;
+
+    assign real_a = X_W'($signed(a_i[16*PAIR+:16]));
+    assign imag_a = X_W'($signed(a_i[16*(PAIR+1)+:16]));
+
+    always_comb begin
+      x0[i] = X_W'($signed(a_i[16*i+:16]));
+      y0[i] = b_i[16*i+:16];
+      x1[i] = '0;
+      y1[i] = '0;
+      unique case (ctrl.mode)
+        MM_DOT8: begin
+          x0[i] = X_W'($signed(a_i[16*i+:8]));
+          y0[i] = Y_W'($signed(b_i[16*i+:8]));
+          x1[i] = X_W'($signed(a_i[16*i+8+:8]));
+          y1[i] = Y_W'($signed(b_i[16*i+8+:8]));
+        end
+        MM_CMUL: begin
+          if (i % 2 == 0) begin
+            x0[i] = real_a;
+            x1[i] = ctrl.conj ? imag_a : -imag_a;
+            y0[i] = b_i[16*PAIR+:16];
+            y1[i] = b_i[16*(PAIR+1)+:16];
+          end else begin
+            x0[i] = ctrl.conj ? -real_a : real_a;
+            x1[i] = imag_a;
+            y0[i] = b_i[16*(PAIR+1)+:16];
+            y1[i] = b_i[16*PAIR+:16];
+          end
+        end
+        MM_MOVE: y0[i] = Y_W'(1);
+        default: ;
+      endcase
+    end
   end
 
   // V1 REGISTER
-  logic                  v1_valid_q;
-  mac_ctrl_t             v1_ctrl_q;
-  logic      [ VLEN-1:0] v1_a_q;
-  logic      [ VLEN-1:0] v1_b_q;
-  logic      [SEQ_W-1:0] v1_seq_q;
+  logic                           v1_valid_q;
+  mac_ctrl_t                      v1_ctrl_q;
+  logic      [LANES-1:0][X_W-1:0] v1_x0_q;
+  logic      [LANES-1:0][Y_W-1:0] v1_y0_q;
+  logic      [LANES-1:0][X_W-1:0] v1_x1_q;
+  logic      [LANES-1:0][Y_W-1:0] v1_y1_q;
+  logic      [SEQ_W-1:0]          v1_seq_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -122,51 +179,21 @@ module sy_vmac
   always_ff @(posedge clk_i) begin
     if (issue_i) begin
       v1_ctrl_q <= ctrl;
-      v1_a_q    <= a_i;
-      v1_b_q    <= b_i;
+      v1_x0_q   <= x0;
+      v1_y0_q   <= y0;
+      v1_x1_q   <= x1;
+      v1_y1_q   <= y1;
       v1_seq_q  <= seq_i;
     end
   end
 
   // V1 MULTIPLY
-  // Lane i has two multipliers. For a complex pair the even lane forms
-  // ar*br and ai*bi, the odd lane ar*bi and ai*br.
   logic [LANES-1:0][PROD_W-1:0] product0;
   logic [LANES-1:0][PROD_W-1:0] product1;
 
   for (genvar i = 0; i < LANES; i++) begin : g_multiply
-    localparam int unsigned PAIR = i - (i % 2);
-
-    logic signed [15:0] x0;
-    logic signed [15:0] y0;
-    logic signed [15:0] x1;
-    logic signed [15:0] y1;
-
-    always_comb begin
-      x0 = v1_a_q[16*i+:16];
-      y0 = v1_b_q[16*i+:16];
-      x1 = '0;
-      y1 = '0;
-      unique case (v1_ctrl_q.mode)
-        MM_DOT8: begin
-          x0 = 16'($signed(v1_a_q[16*i+:8]));
-          y0 = 16'($signed(v1_b_q[16*i+:8]));
-          x1 = 16'($signed(v1_a_q[16*i+8+:8]));
-          y1 = 16'($signed(v1_b_q[16*i+8+:8]));
-        end
-        MM_CMUL: begin
-          x0 = v1_a_q[16*PAIR+:16];
-          x1 = v1_a_q[16*(PAIR+1)+:16];
-          y0 = (i % 2 == 0) ? v1_b_q[16*PAIR+:16] : v1_b_q[16*(PAIR+1)+:16];
-          y1 = (i % 2 == 0) ? v1_b_q[16*(PAIR+1)+:16] : v1_b_q[16*PAIR+:16];
-        end
-        MM_MOVE: y0 = 16'sd1;
-        default: ;
-      endcase
-    end
-
-    assign product0[i] = x0 * y0;
-    assign product1[i] = x1 * y1;
+    assign product0[i] = $signed(v1_x0_q[i]) * $signed(v1_y0_q[i]);
+    assign product1[i] = $signed(v1_x1_q[i]) * $signed(v1_y1_q[i]);
   end
 
   // V2 REGISTER
@@ -175,6 +202,7 @@ module sy_vmac
   logic      [LANES-1:0][PROD_W-1:0] v2_product0_q;
   logic      [LANES-1:0][PROD_W-1:0] v2_product1_q;
   logic      [SEQ_W-1:0]             v2_seq_q;
+  logic                              v2_forward_q;  // V3 writes the accumulator that V2 reads
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -190,39 +218,43 @@ module sy_vmac
       v2_product0_q <= product0;
       v2_product1_q <= product1;
       v2_seq_q      <= v1_seq_q;
+      v2_forward_q  <= v2_valid_q && v2_ctrl_q.acc_write && v2_ctrl_q.ac == v1_ctrl_q.ac;
     end
   end
 
   // V2 PARTIAL SUMS
+  // Product 1 is zero outside VDOT8 and VCMUL.
   logic [LANES-1:0][SUM_W-1:0] partial;
 
   for (genvar i = 0; i < LANES; i++) begin : g_partial
-    logic signed [SUM_W-1:0] p0;
-    logic signed [SUM_W-1:0] p1;
+    assign partial[i] = SUM_W'($signed(v2_product0_q[i])) + SUM_W'($signed(v2_product1_q[i]));
+  end
 
-    assign p0 = SUM_W'($signed(v2_product0_q[i]));
-    assign p1 = SUM_W'($signed(v2_product1_q[i]));
+  // ACCUMULATOR READ (V2)
+  // The accumulator is read a cycle ahead of its V3 update. When the op now
+  // in V3 writes the same accumulator, its result is taken instead, so MACs
+  // and moves on one accumulator can follow each other in every packet. An
+  // overwriting MAC reads zero, which leaves V3 a plain add.
+  logic [LANES-1:0][ACC_LANE_W-1:0] acc_q   [NUM_ACCS];
+  logic [LANES-1:0][ACC_LANE_W-1:0] acc_read;
+  logic [LANES-1:0][ACC_LANE_W-1:0] acc_new;
 
-    always_comb begin
-      unique case (v2_ctrl_q.mode)
-        MM_DOT8: partial[i] = p0 + p1;
-        MM_CMUL: begin
-          if (i % 2 == 0) begin
-            partial[i] = v2_ctrl_q.conj ? p0 + p1 : p0 - p1;
-          end else begin
-            partial[i] = v2_ctrl_q.conj ? p1 - p0 : p0 + p1;
-          end
-        end
-        default: partial[i] = p0;
-      endcase
+  always_comb begin
+    if (v2_ctrl_q.mac && v2_ctrl_q.ow) begin
+      acc_read = '0;
+    end else if (v2_forward_q) begin
+      acc_read = acc_new;
+    end else begin
+      acc_read = acc_q[v2_ctrl_q.ac];
     end
   end
 
   // V3 REGISTER
-  logic                             v3_valid_q;
-  mac_ctrl_t                        v3_ctrl_q;
-  logic      [LANES-1:0][SUM_W-1:0] v3_partial_q;
-  logic      [SEQ_W-1:0]            v3_seq_q;
+  logic                                  v3_valid_q;
+  mac_ctrl_t                             v3_ctrl_q;
+  logic      [LANES-1:0][     SUM_W-1:0] v3_partial_q;
+  logic      [LANES-1:0][ACC_LANE_W-1:0] v3_acc_q;
+  logic      [SEQ_W-1:0]                 v3_seq_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -236,17 +268,12 @@ module sy_vmac
     if (v2_valid_q) begin
       v3_ctrl_q    <= v2_ctrl_q;
       v3_partial_q <= partial;
+      v3_acc_q     <= acc_read;
       v3_seq_q     <= v2_seq_q;
     end
   end
 
-  // ACCUMULATORS
-  logic [LANES-1:0][ACC_LANE_W-1:0] acc_q   [NUM_ACCS];
-  logic [LANES-1:0][ACC_LANE_W-1:0] acc_cur;
-  logic [LANES-1:0][ACC_LANE_W-1:0] acc_new;
-  logic [LANES-1:0][  SLICE_W-1:0] moved;
-
-  assign acc_cur = acc_q[v3_ctrl_q.ac];
+  logic [LANES-1:0][SLICE_W-1:0] moved;
 
   // V3 ACCUMULATE OR MOVE
   for (genvar i = 0; i < LANES; i++) begin : g_accumulate
@@ -264,9 +291,9 @@ module sy_vmac
     assign addend = ACC_LANE_W'($signed(v3_partial_q[i]));
 
     always_comb begin
-      acc_new[i] = acc_cur[i];
+      acc_new[i] = v3_acc_q[i];
       if (v3_ctrl_q.mac) begin
-        acc_new[i] = v3_ctrl_q.ow ? addend : acc_cur[i] + addend;
+        acc_new[i] = v3_acc_q[i] + addend;
       end else if (v3_ctrl_q.write_in) begin
         for (int s = 0; s < SLICES; s++) begin
           if (v3_ctrl_q.slice == 2'(s)) begin
@@ -279,17 +306,17 @@ module sy_vmac
     end
 
     // VMOVA: arithmetic shift, round, then saturate or wrap to int16
-    assign shifted = $signed(acc_cur[i]) >>> v3_ctrl_q.shift;
+    assign shifted = $signed(v3_acc_q[i]) >>> v3_ctrl_q.shift;
     assign below_shift = ~({ACC_LANE_W{1'b1}} << v3_ctrl_q.shift);
     assign below_half = below_shift >> 1;
-    assign half_bit = (acc_cur[i] & below_shift & ~below_half) != '0;
-    assign sticky = (acc_cur[i] & below_half) != '0;
+    assign half_bit = (v3_acc_q[i] & below_shift & ~below_half) != '0;
+    assign sticky = (v3_acc_q[i] & below_half) != '0;
 
     always_comb begin
       unique case (v3_ctrl_q.rnd)
         RND_HUP:   round_up = half_bit;
         RND_HEVEN: round_up = half_bit && (sticky || shifted[0]);
-        RND_HAWAY: round_up = half_bit && (sticky || !acc_cur[i][ACC_LANE_W-1]);
+        RND_HAWAY: round_up = half_bit && (sticky || !v3_acc_q[i][ACC_LANE_W-1]);
         default:   round_up = 1'b0;
       endcase
     end
@@ -303,7 +330,7 @@ module sy_vmac
       slice_out = '0;
       for (int s = 0; s < SLICES; s++) begin
         if (v3_ctrl_q.slice == 2'(s)) begin
-          slice_out = acc_cur[i][SLICE_W*s+:SLICE_W];
+          slice_out = v3_acc_q[i][SLICE_W*s+:SLICE_W];
         end
       end
     end
@@ -321,8 +348,7 @@ module sy_vmac
 
   logic acc_we;
 
-  assign acc_we = v3_valid_q &&
-      (v3_ctrl_q.mac || v3_ctrl_q.write_in || (v3_ctrl_q.movea && v3_ctrl_q.clear));
+  assign acc_we = v3_valid_q && v3_ctrl_q.acc_write;
 
   for (genvar a = 0; a < NUM_ACCS; a++) begin : g_acc
     always_ff @(posedge clk_i) begin
@@ -359,7 +385,7 @@ module sy_vmac
   assign busy_o = v1_valid_q || v2_valid_q || v3_valid_q;
 
   logic unused_bits;
-  assign unused_bits = ^{body_i[2:0], v3_ctrl_q.mode, v3_ctrl_q.conj};
+  assign unused_bits = ^{body_i[2:0], v3_ctrl_q.mode, v3_ctrl_q.conj, v3_ctrl_q.ow};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
