@@ -110,8 +110,6 @@ module sy_fetch_itcm
   assign fetch_row[0] = fetch_line_i[LINE_AW-1:1] + ROW_AW'(fetch_line_i[0]);
   assign fetch_row[1] = fetch_line_i[LINE_AW-1:1];
 
-  assign merge_old = bank_rdata[merge_bank_q][merge_col_q*COL_W+:COL_W];
-
   always_comb begin
     for (int unsigned i = 0; i < DMA_STRB_W; i++) begin
       merge_mask[i*8+:8] = {8{merge_be_q[i]}};
@@ -198,10 +196,24 @@ module sy_fetch_itcm
     end
   end
 
+  // A line of one column still has a one-bit column index, so columns are
+  // selected by comparison rather than by a part-select that could run past the line.
+  always_comb begin
+    merge_old   = '0;
+    dma_rdata_o = '0;
+    for (int unsigned c = 0; c < COLS; c++) begin
+      if (merge_col_q == COL_AW'(c)) begin
+        merge_old = bank_rdata[merge_bank_q][c*COL_W+:COL_W];
+      end
+      if (dma_read_col_q == COL_AW'(c)) begin
+        dma_rdata_o = bank_rdata[dma_read_bank_q][c*COL_W+:COL_W];
+      end
+    end
+  end
+
   assign first_line_o  = bank_rdata[fetch_odd_q];
   assign second_line_o = bank_rdata[!fetch_odd_q];
   assign dma_rvalid_o  = dma_read_q;
-  assign dma_rdata_o   = bank_rdata[dma_read_bank_q][dma_read_col_q*COL_W+:COL_W];
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -162,10 +162,29 @@ module sy_fetch_loop
     end
   end
 
+  // A move to LE or LC can make any packet from the third one after it an
+  // end packet, so those packets wait until the move commits.
+  localparam int unsigned MOVE_LEAD = 3;  // packets from a loop-register move to its end packet
+  localparam int unsigned MOVE_WIN = 8;  // sequence tags that can be in flight after PA
+  localparam int unsigned MOVE_AW = $clog2(MOVE_WIN);
+
+  logic [MOVE_WIN-1:0] move_flight_q;  // uncommitted moves, by sequence tag
+  logic [MOVE_WIN-1:0] move_flight_d;
+  logic                move_wait;
+
+  always_comb begin
+    move_wait = 1'b0;
+    for (int unsigned k = 0; k < MOVE_WIN; k++) begin
+      if (move_flight_q[k] && seq_i[MOVE_AW-1:0] - MOVE_AW'(k) >= MOVE_AW'(MOVE_LEAD)) begin
+        move_wait = 1'b1;
+      end
+    end
+  end
+
   // An end packet waits while a setup or a move that can still change its
   // loop is in flight, because the queue runs up to three packets ahead of EX1.
   assign stall_o = |(end_hit & (hold_q | ~{loop_q[1].known, loop_q[0].known})) || |old_end_hit ||
-                   (setup_i && pend_count_q[setup_n_i] == 2'd2);
+                   (setup_i && pend_count_q[setup_n_i] == 2'd2) || move_wait;
 
   assign count_write_o = count_write;
   assign count_o = count_dec;
@@ -238,14 +257,15 @@ module sy_fetch_loop
     logic [1:0] move_field;
     logic       into_saved;
 
-    loop_d       = loop_q;
-    saved_d      = saved_q;
-    middle_d     = middle_q;
-    pend_count_d = pend_count_q;
-    pend_seq_d   = pend_seq_q;
-    hold_d       = hold_q;
-    hold_seq_d   = hold_seq_q;
-    slot_d       = slot_q;
+    loop_d        = loop_q;
+    saved_d       = saved_q;
+    middle_d      = middle_q;
+    pend_count_d  = pend_count_q;
+    pend_seq_d    = pend_seq_q;
+    hold_d        = hold_q;
+    hold_seq_d    = hold_seq_q;
+    move_flight_d = move_flight_q;
+    slot_d        = slot_q;
 
     // decisions of the packet leaving PA, on every copy they concern
     if (emit_i) begin
@@ -370,6 +390,14 @@ module sy_fetch_loop
       hold_seq_d[move_n_i] = seq_i;
     end
 
+    // moves in flight
+    if (commit_i.valid) begin
+      move_flight_d[commit_i.seq[MOVE_AW-1:0]] = 1'b0;
+    end
+    if (emit_i && move_i) begin
+      move_flight_d[seq_i[MOVE_AW-1:0]] = 1'b1;
+    end
+
     if (inval) begin
       for (int n = 0; n < 2; n++) begin
         loop_d[n].started   = 1'b0;
@@ -390,9 +418,10 @@ module sy_fetch_loop
         loop_d[n].fresh = restart_pc_i <= loop_state_i.start[n];
         hold_seq_d[n] = restart_seq_i;
       end
-      pend_count_d = '0;
-      hold_d       = flush_vec_i ? 2'b11 : 2'b00;
-      slot_d       = '0;
+      pend_count_d  = '0;
+      hold_d        = flush_vec_i ? 2'b11 : 2'b00;
+      move_flight_d = '0;
+      slot_d        = '0;
     end
   end
 
@@ -420,23 +449,25 @@ module sy_fetch_loop
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slot_q       <= '0;
-      loop_q       <= '0;
-      saved_q      <= '0;
-      middle_q     <= '0;
-      pend_count_q <= '0;
-      pend_seq_q   <= '0;
-      hold_q       <= '0;
-      hold_seq_q   <= '0;
+      slot_q        <= '0;
+      loop_q        <= '0;
+      saved_q       <= '0;
+      middle_q      <= '0;
+      pend_count_q  <= '0;
+      pend_seq_q    <= '0;
+      hold_q        <= '0;
+      hold_seq_q    <= '0;
+      move_flight_q <= '0;
     end else begin
-      slot_q       <= slot_d;
-      loop_q       <= loop_d;
-      saved_q      <= saved_d;
-      middle_q     <= middle_d;
-      pend_count_q <= pend_count_d;
-      pend_seq_q   <= pend_seq_d;
-      hold_q       <= hold_d;
-      hold_seq_q   <= hold_seq_d;
+      slot_q        <= slot_d;
+      loop_q        <= loop_d;
+      saved_q       <= saved_d;
+      middle_q      <= middle_d;
+      pend_count_q  <= pend_count_d;
+      pend_seq_q    <= pend_seq_d;
+      hold_q        <= hold_d;
+      hold_seq_q    <= hold_seq_d;
+      move_flight_q <= move_flight_d;
     end
   end
 
@@ -446,13 +477,15 @@ module sy_fetch_loop
 
   assign known = {loop_q[1].known, loop_q[0].known};
 
-  `SY_ASSERT_KNOWN(state_known, {slot_q, pend_count_q, hold_q})
+  `SY_ASSERT_KNOWN(state_known, {slot_q, pend_count_q, hold_q, move_flight_q})
   `SY_ASSERT(pointer_in_range, slot_q <= SP_W'(LOOP_SLOTS))
   `SY_ASSERT(at_most_two_pending, pend_count_q[0] != 2'd3 && pend_count_q[1] != 2'd3)
+  `SY_ASSERT(move_window, emit_i && move_i |-> !move_flight_q[seq_i[MOVE_AW-1:0]])
   `SY_ASSERT_NEVER(decision_while_held, emit_i && stall_o)
   `SY_ASSERT(decrement_from_known, emit_i |-> (count_write_o & ~known) == 2'b00)
   `SY_COVER(two_provisional_setups, pend_count_q[0] == 2'd2 || pend_count_q[1] == 2'd2)
   `SY_COVER(setup_dropped, commit_i.valid && commit_i.loop_drop)
+  `SY_COVER(packet_waits_for_move, move_wait)
 `endif
 
 endmodule
