@@ -22,7 +22,7 @@ export SIM SIM_FLAGS $(addprefix PARAMS_,$(BUILDS))
 LINT_TARGETS := $(addprefix lint-,$(BUILDS))
 ELAB_TARGETS := $(addprefix elab-,$(BUILDS))
 
-.PHONY: lint elab test synth clean $(LINT_TARGETS) $(ELAB_TARGETS)
+.PHONY: lint elab test mutants synth clean $(LINT_TARGETS) $(ELAB_TARGETS)
 
 # LINT
 lint: $(addprefix lint-,$(BUILD))
@@ -44,6 +44,12 @@ synth: $(SYNTH_REPORT)
 # TESTS
 test:
 	$(PYTHON) dv/run_tests.py --rtl-dir $(RTL_DIR) --work-dir $(WORK_DIR)/test --builds "$(BUILD)" --seeds "$(SEED)" $(if $(TESTS),--tests "$(TESTS)")
+
+# MUTANTS
+# Each row of the mutant table is applied to a copy of the committed RTL and
+# run against its own test on the small build.
+mutants:
+	$(PYTHON) dv/mutants/run.py --build small --seed 1 --work-dir $(abspath $(WORK_DIR))/mutants
 
 clean:
 	rm -rf $(WORK_DIR)

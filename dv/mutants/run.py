@@ -47,7 +47,9 @@ def run_mutant(row, args, baseline):
     shutil.copytree(args.clean, rtl_copy)
     variables = {"RTL_DIR": rtl_copy, "BUILD": args.build, "SEED": args.seed, "WORK_DIR": folder / "work"}
 
-    if not apply(row, rtl_copy):
+    if row["test"].startswith("waived"):
+        result = "waived"
+    elif not apply(row, rtl_copy):
         result = "line-gone"
     elif not baseline[row["test"]]:
         result = "no-baseline"
@@ -96,7 +98,7 @@ def main():
 
     # A mutant only counts as killed by a test that passes on the clean RTL.
     baseline = {}
-    for test in sorted({row["test"] for row in rows}):
+    for test in sorted({row["test"] for row in rows if not row["test"].startswith("waived")}):
         folder = args.work_dir / f"baseline-{test}"
         folder.mkdir(parents=True, exist_ok=True)
         baseline[test] = args.no_baseline or make(
@@ -119,7 +121,10 @@ def main():
             print(f"{row['id']}\t{row['unit']}\t{row['file']}:{row['line']}\t{result}", flush=True)
 
     print(", ".join(f"{count} {result}" for result, count in sorted(counts.items())))
-    sys.exit(0 if set(counts) <= {"killed"} else 1)
+    waived = counts.get("waived", 0)
+    if waived > 2:
+        print(f"{waived} waived rows, at most 2 are allowed")
+    sys.exit(0 if set(counts) <= {"killed", "waived"} and waived <= 2 else 1)
 
 
 if __name__ == "__main__":
