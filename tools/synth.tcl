@@ -106,7 +106,8 @@ close $channel
 
 report_results > [file join $out results.rpt]
 report_checks -path_count 20 -digits 1 > [file join $out timing.rpt]
-report_checks -path_count 200 -format end -digits 1 > [file join $out endpoints.rpt]
+# Every endpoint is listed, so a stage can be looked up after the run.
+report_checks -path_count 10000000 -format end -digits 1 > [file join $out endpoints.rpt]
 report_estimate -path_count 4 > [file join $out estimate.rpt]
 report_cell_usage -flat > [file join $out cells.rpt]
 report_memories > [file join $out memories.rpt]
