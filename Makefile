@@ -1,6 +1,7 @@
 RTL_DIR ?= rtl
 BUILD ?= small large mid
-SEED ?= 1 2 3
+SEED ?= 1
+RANDOM_SEEDS ?= 1 2 3 4 5 6 7 8
 TESTS ?=
 WORK_DIR ?= build
 PYTHON ?= python3
@@ -22,7 +23,7 @@ export SIM SIM_FLAGS $(addprefix PARAMS_,$(BUILDS))
 LINT_TARGETS := $(addprefix lint-,$(BUILDS))
 ELAB_TARGETS := $(addprefix elab-,$(BUILDS))
 
-.PHONY: lint elab test mutants synth clean $(LINT_TARGETS) $(ELAB_TARGETS)
+.PHONY: lint elab test random mutants synth clean $(LINT_TARGETS) $(ELAB_TARGETS)
 
 # LINT
 lint: $(addprefix lint-,$(BUILD))
@@ -44,6 +45,10 @@ synth: $(SYNTH_REPORT)
 # TESTS
 test:
 	$(PYTHON) dv/run_tests.py --rtl-dir $(RTL_DIR) --work-dir $(WORK_DIR)/test --builds "$(BUILD)" --seeds "$(SEED)" $(if $(TESTS),--tests "$(TESTS)")
+
+# RANDOM PROGRAMS
+random:
+	$(PYTHON) dv/run_tests.py --rtl-dir $(RTL_DIR) --work-dir $(WORK_DIR)/random --builds "$(BUILD)" --seeds "$(RANDOM_SEEDS)" --tests random_prog
 
 # MUTANTS
 # Each row of the mutant table is applied to a copy of the committed RTL and

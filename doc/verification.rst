@@ -89,8 +89,10 @@ the same packet boundaries, so handler packets are checked too.
 Running
 -------
 
-``make test`` runs every directed test on the small, large and mid-span builds
-with seeds 1 to 3. ``make test BUILD=small TESTS=fir SEED=1`` runs one case.
+``make test`` runs every test on the small, large and mid-span builds with seed
+1, and ``make random`` runs random programs with seeds 1 to 8 on the same
+builds. ``make mutants`` runs the mutant table. ``make test BUILD=small
+TESTS=fir SEED=2`` runs one case with another seed.
 ``python3 dv/run_tests.py --model-only`` checks the programs on the model alone.
 Tests listed in ``dv/tests/known_issues.txt`` run and are reported, but do not
 fail the suite. That file is the project's one list of known issues, and also
