@@ -1,0 +1,43 @@
+#!/usr/bin/env python3
+import argparse
+import csv
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+import run
+
+ROOT = Path(__file__).resolve().parents[2]
+
+
+def main():
+    parser = argparse.ArgumentParser(
+        description="Prove a mutant equivalent to the committed RTL with eqy and dv/mutants/eqy/<id>.eqy."
+    )
+    parser.add_argument("id")
+    parser.add_argument("--work-dir", type=Path, default=ROOT / "build" / "prove")
+    args = parser.parse_args()
+
+    config = ROOT / "dv" / "mutants" / "eqy" / f"{args.id}.eqy"
+    rows = {row["id"]: row for row in csv.DictReader(run.TABLE.open(newline=""), delimiter="\t")}
+    if args.id not in rows or not config.is_file():
+        sys.exit(f"no row or no eqy config for {args.id}")
+
+    folder = (args.work_dir / args.id).resolve()
+    shutil.rmtree(folder, ignore_errors=True)
+    folder.mkdir(parents=True)
+    archive = subprocess.run(["git", "-C", str(ROOT), "archive", "HEAD", "rtl"],
+                             capture_output=True, check=True).stdout
+    subprocess.run(["tar", "-x", "-C", str(folder)], input=archive, check=True)
+    (folder / "rtl").rename(folder / "gold")
+    shutil.copytree(folder / "gold", folder / "gate")
+    if not run.apply(rows[args.id], folder / "gate"):
+        sys.exit(f"{args.id}: line gone")
+    shutil.copy(config, folder / "proof.eqy")
+    result = subprocess.run(["eqy", "-f", "proof.eqy"], cwd=folder)
+    sys.exit(result.returncode)
+
+
+if __name__ == "__main__":
+    main()
