@@ -18,7 +18,7 @@ MODEL_LIST := -F $(RTL_DIR)/sim.f
 MACRO_MODELS := $(addprefix $(RTL_DIR)/,$(filter %.sv,$(file < $(RTL_DIR)/sim.f)))
 MACROS := $(filter-out sy_%,$(basename $(notdir $(MACRO_MODELS))))
 
-export SIM SIM_FLAGS $(addprefix PARAMS_,$(BUILDS))
+export SIM SIM_FLAGS SIM_RANDOM_INIT $(addprefix PARAMS_,$(BUILDS))
 
 LINT_TARGETS := $(addprefix lint-,$(BUILDS))
 ELAB_TARGETS := $(addprefix elab-,$(BUILDS))

@@ -129,7 +129,10 @@ synchronizer, so the core leaves reset at the second rising edge of ``clk_i``
 after ``rst_ni`` rises. While in reset no AXI channel accepts a transfer
 (``aw_ready``, ``w_ready``, ``ar_ready`` low, no ``b_valid``, ``r_valid``,
 ``aw_valid``, ``w_valid`` or ``ar_valid``), ``halted_o`` is low and the pulse
-outputs are low. The AXI slave is ready in the first cycle after reset ends.
+outputs are low. A reset that is already low at power-on reaches every
+register at the first rising edge of ``clk_i``, so the outputs are at their
+reset values from that edge on. ``rst_ni`` must stay low for at least two
+rising edges. The AXI slave is ready in the first cycle after reset ends.
 
 Reset clears the scalar registers, predicates, control registers and all
 control state, and discards everything in flight. Vector registers, lane

@@ -101,9 +101,18 @@ class Verilator:
             return self.built[build]
 
 
-def simulate(sim, verilator, case_dir, build, overrides, seed, plusargs, rtl_dir):
+def random_init_flags(seed):
+    """Simulator options for a random initial state, from the make variable SIM_RANDOM_INIT."""
+    flags = os.environ.get('SIM_RANDOM_INIT')
+    return shlex.split(flags.replace('{seed}', str(seed))) if flags else None
+
+
+def simulate(sim, verilator, case_dir, build, overrides, seed, plusargs, rtl_dir,
+             random_init=False):
     log = case_dir / 'sim.log'
     if sim == 'verilator':
+        if random_init:
+            return False, 'no random initial state with Verilator'
         executable = verilator.executable(build, overrides)
         if executable is None:
             return False, 'testbench did not build'
@@ -111,6 +120,11 @@ def simulate(sim, verilator, case_dir, build, overrides, seed, plusargs, rtl_dir
         command += plusargs
     else:
         command = shlex.split(sim) + ['--top', 'tb_top', '--seed', str(seed)]
+        if random_init:
+            flags = random_init_flags(seed)
+            if flags is None:
+                return False, 'no random initial state: SIM_RANDOM_INIT is not set'
+            command += flags
         command += overrides + source_lists(rtl_dir) + plusargs
     with log.open('w') as stream:
         stream.write(shlex.join(command) + '\n')
@@ -201,7 +215,7 @@ def run_case(name, build, seed, args, verilator):
     problems = []
     if not args.model_only:
         ok, message = simulate(args.sim, verilator, case_dir, build, overrides, seed, plusargs,
-                               args.rtl_dir)
+                               args.rtl_dir, case.random_init)
         if not ok:
             problems.append(message)
         if case.mac_busy_min is not None:

@@ -232,6 +232,11 @@ module tb_axi_memory
     end
   end
 
+  // Reset marks the log, so that a test can tell the accesses of each run apart.
+  always @(negedge rst_ni) begin
+    if (log_file != 0) $fdisplay(log_file, "reset");
+  end
+
   final begin
     if (log_file != 0) $fclose(log_file);
   end

@@ -116,9 +116,14 @@ module tb_port_checks
     end
 
   // RESET
-  // No port may take or offer a transfer while the core is in reset.
+  // No port may take or offer a transfer while the core is in reset. At power-on
+  // the registers reach their reset values at the first clock edge, because a
+  // reset that is low from the start gives the internal reset no falling edge.
+  bit powered;
+  always @(posedge clk_i) powered <= 1'b1;
+
   always @(posedge clk_i) begin
-    if (!rst_ni) begin
+    if (!rst_ni && powered) begin
       if (s_rsp_i.aw_ready !== 1'b0 || s_rsp_i.w_ready !== 1'b0 || s_rsp_i.ar_ready !== 1'b0) begin
         failures++;
         $error("DMA slave ready not low in reset (aw %b w %b ar %b)", s_rsp_i.aw_ready,

@@ -148,6 +148,11 @@ module tb_top
   int unsigned traffic_bytes = 0;
   int unsigned traffic_every = 0;  // with +bg_beat_every, a paced stream instead of random bursts
   int unsigned reset_at = 0;  // cycle of the run at which reset hits the traffic
+  int unsigned reset_on_read = 0;  // or the master-port read address after which it hits
+  logic reset_run_high = 1'b0;  // keep run_i high through that reset
+  logic reset_accept_check = 1'b0;  // DMA write and read accepted in the first cycle out of reset
+  logic reset_done = 1'b0;
+  int unsigned master_reads = 0;
   int unsigned steps = 0;  // single steps before the free run
   logic dma_check = 1'b0;
   logic boot_running = 1'b0;  // leave the last reset with run_i already high
@@ -312,12 +317,18 @@ module tb_top
   task automatic reset_under_traffic();
     #(HALF_PERIOD * ($urandom % 100) / 100.0);
     rst_n = 1'b0;
-    run   = 1'b0;
+    if (!reset_run_high) run = 1'b0;
     irq   = '0;
     nmi   = 1'b0;
     repeat (2 + $urandom % 4) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
+    reset_done = 1'b1;
+    if (reset_accept_check) begin
+      fork
+        check_first_accepts();
+      join_none
+    end
     @(posedge clk);
     run <= 1'b1;
     dma.traffic_stop = 1'b0;
@@ -327,6 +338,41 @@ module tb_top
       check_itcm(256);
     join_none
   endtask
+
+  // The core leaves reset at the second rising edge after rst_n rises, so the
+  // DMA slave must refuse the cycle before it and accept the write and read
+  // addresses, valid since the first edge, in the cycle that follows it.
+  task automatic check_first_accepts();
+    @(negedge clk);
+    if (s_axi_rsp.aw_ready !== 1'b0 || s_axi_rsp.w_ready !== 1'b0
+        || s_axi_rsp.ar_ready !== 1'b0) begin
+      fail("DMA slave ready while the core was still in reset");
+    end
+    @(negedge clk);
+    if (!(s_axi_req.aw_valid && s_axi_rsp.aw_ready === 1'b1)) begin
+      fail($sformatf("DMA AW not taken in the first cycle out of reset (valid %b ready %b)",
+                     s_axi_req.aw_valid, s_axi_rsp.aw_ready));
+    end
+    if (!(s_axi_req.ar_valid && s_axi_rsp.ar_ready === 1'b1)) begin
+      fail($sformatf("DMA AR not taken in the first cycle out of reset (valid %b ready %b)",
+                     s_axi_req.ar_valid, s_axi_rsp.ar_ready));
+    end
+  endtask
+
+  // RESET WITH A MASTER READ OUTSTANDING
+  // Reset lands within half a cycle of the read address handshake, before the
+  // slave can return R, and hits the core and the slave memory together.
+  always @(posedge clk) begin
+    if (rst_n && m_axi_req.ar_valid && m_axi_rsp.ar_ready) begin
+      master_reads++;
+      if (master_reads == reset_on_read && !reset_done) begin
+        $display("tb: reset with master read %0d outstanding at cycle %0d", master_reads, cycle);
+        fork
+          reset_under_traffic();
+        join_none
+      end
+    end
+  end
 
   // RUN
   task automatic wait_halted(input string what);
@@ -354,6 +400,7 @@ module tb_top
     if (log_file != "") monitor.write_log(log_file);
     monitor.print_mac_busy();
     control.report();
+    if ((reset_at != 0 || reset_on_read != 0) && !reset_done) fail("the planned reset never came");
     errors += dma.errors + checks.failures + monitor.errors + control.errors;
     $display("tb: %0d cycles, %0d errors, %0d master port beats", cycle, errors,
              memory.accesses);
@@ -375,7 +422,7 @@ module tb_top
     step      = 1'b0;
     irq       = '0;
     nmi       = 1'b0;
-    rst_n     = 1'b0;
+    rst_n     = 1'b1;
 
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
@@ -393,6 +440,9 @@ module tb_top
     void'($value$plusargs("bg_bytes=%h", traffic_bytes));
     void'($value$plusargs("bg_beat_every=%d", traffic_every));
     void'($value$plusargs("reset_at=%d", reset_at));
+    void'($value$plusargs("reset_on_read=%d", reset_on_read));
+    reset_run_high = $test$plusargs("reset_run_high");
+    reset_accept_check = $test$plusargs("reset_accept_check");
     void'($value$plusargs("step=%d", steps));
     dma_check = $test$plusargs("dma_check");
     boot_running = $test$plusargs("boot_running");
@@ -403,6 +453,9 @@ module tb_top
     end
 
     // out of reset, halted
+    // Reset falls after time 0, so that asynchronous resets see an edge even
+    // where the core starts from a random two-state value.
+    #(HALF_PERIOD / 2);
     apply_reset(8);
     repeat (2) @(posedge clk);
     if (dma_check) check_dma();

@@ -482,9 +482,10 @@ module sy_dma_slave
   `SY_ASSERT_KNOWN(valids_known, {s_axi_req_i.aw_valid, s_axi_req_i.w_valid, s_axi_req_i.ar_valid,
                                   s_axi_req_i.b_ready, s_axi_req_i.r_ready})
 
+  // From the second edge in reset, so that a power-on reset without a falling
+  // edge on the internal reset has had its first edge.
   quiet_in_reset :
-  assert property (@(posedge clk_i) !rst_ni |->
-      !s_axi_rsp_o.aw_ready && !s_axi_rsp_o.w_ready && !s_axi_rsp_o.ar_ready &&
+  assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |-> !s_axi_rsp_o.aw_ready && !s_axi_rsp_o.w_ready && !s_axi_rsp_o.ar_ready &&
       !s_axi_rsp_o.b_valid && !s_axi_rsp_o.r_valid)
   else $error("%m: quiet_in_reset");
 

@@ -1,0 +1,7 @@
+from dataclasses import replace
+
+from dv.tests import salu
+
+
+def build(params):
+    return replace(salu.build(params), random_init=True)
