@@ -5,6 +5,9 @@ POPPY ?= poppy
 # dv/run_tests.py appends the file lists, -G overrides, testbench, --top and --seed.
 SIM := $(POPPY) sim
 SIM_FLAGS := --timescale 1ns/1ps
+# Top module and seed of a simulator run, for the unit testbenches
+SIM_TOP := --top
+SIM_SEED := --seed
 # Start every variable of the core from a random two-state value. The runner
 # puts the run's seed in place of {seed}.
 SIM_RANDOM_INIT := --two-state=random:{seed} --two-state-module $(TOP)
