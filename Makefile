@@ -23,7 +23,7 @@ export SIM SIM_FLAGS SIM_RANDOM_INIT $(addprefix PARAMS_,$(BUILDS))
 LINT_TARGETS := $(addprefix lint-,$(BUILDS))
 ELAB_TARGETS := $(addprefix elab-,$(BUILDS))
 
-.PHONY: lint elab test random mutants synth clean $(LINT_TARGETS) $(ELAB_TARGETS)
+.PHONY: lint elab unit test random mutants synth clean $(LINT_TARGETS) $(ELAB_TARGETS)
 
 # LINT
 lint: $(addprefix lint-,$(BUILD))
@@ -45,6 +45,22 @@ synth: $(SYNTH_REPORT)
 # TESTS
 test:
 	$(PYTHON) dv/run_tests.py --rtl-dir $(RTL_DIR) --work-dir $(WORK_DIR)/test --builds "$(BUILD)" --seeds "$(SEED)" $(if $(TESTS),--tests "$(TESTS)")
+
+# UNIT TESTBENCHES
+UNIT_DIR := $(abspath $(WORK_DIR))/unit
+unit:
+	mkdir -p $(UNIT_DIR)
+	cd $(UNIT_DIR) && $(SIM) $(SIM_FLAGS) -F $(CURDIR)/rtl/sim.f +incdir+$(CURDIR)/rtl/pkg \
+	  $(CURDIR)/rtl/common/sy_ram_sp.sv $(CURDIR)/dv/unit/ram/ram_check.sv $(CURDIR)/dv/unit/ram/tb_ram.sv \
+	  $(SIM_TOP) tb_ram $(SIM_SEED) 1
+	cd $(UNIT_DIR) && $(SIM) $(SIM_FLAGS) +incdir+$(CURDIR)/rtl/pkg $(CURDIR)/rtl/pkg/sy_pkg.sv \
+	  $(CURDIR)/rtl/decode/sy_decode.sv $(CURDIR)/rtl/decode/sy_dispatch.sv $(CURDIR)/dv/unit/decode/tb_decode.sv \
+	  $(SIM_TOP) tb_decode $(SIM_SEED) 1
+	cd $(UNIT_DIR) && $(SIM) $(SIM_FLAGS) -F $(CURDIR)/dv/unit/vq/vq.f $(SIM_TOP) tb_vq $(SIM_SEED) 1
+	cd $(UNIT_DIR) && $(SIM) $(SIM_FLAGS) -F $(CURDIR)/dv/unit/dtcm/files.f $(CURDIR)/dv/unit/dtcm/tb_dtcm.sv \
+	  $(SIM_TOP) tb $(SIM_SEED) 1
+	cd $(UNIT_DIR) && $(SIM) $(SIM_FLAGS) -F $(CURDIR)/dv/unit/dtcm/files.f $(CURDIR)/dv/unit/dtcm/tb_dtcm.sv \
+	  -GVLEN=1024 -GDTCM_BYTES=262144 -GDTCM_BANKS=16 -GDTCM_BANK_W=128 -GITCM_BYTES=65536 $(SIM_TOP) tb $(SIM_SEED) 2
 
 # RANDOM PROGRAMS
 random:

@@ -913,7 +913,12 @@ module tb_decode;
     vec_pkt = build(32'h2000, 2'd0);
     clear();
     add(alu(11, 2, 3, 0));
-    pkt            = build(32'h600, 2'd0);
+    pkt      = build(32'h600, 2'd0);
+    ex_stall = 1'b0;
+
+    // Control takes the entry only after the side-buffer packet has been
+    // stable for a cycle, because its target sums are registered.
+    @(negedge clk);
     redirect.valid = 1'b1;
     redirect.vec   = 1'b1;
     ex_stall       = 1'b0;
