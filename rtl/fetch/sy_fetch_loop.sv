@@ -53,7 +53,7 @@ module sy_fetch_loop
     input loop_state_t loop_state_i,
     input logic flush_i,
     input logic flush_vec_i,
-    input logic [XLEN-1:0] restart_pc_i,
+    input logic [XLEN-1:0] resume_pc_i,  // where the flushed program goes on
     input logic [SEQ_W-1:0] restart_seq_i
 );
 
@@ -415,7 +415,7 @@ module sy_fetch_loop
       for (int n = 0; n < 2; n++) begin
         loop_d[n] =
             loop_new(loop_state_i.start[n], loop_state_i.last[n], loop_state_i.count[n], 1'b1);
-        loop_d[n].fresh = restart_pc_i <= loop_state_i.start[n];
+        loop_d[n].fresh = resume_pc_i <= loop_state_i.start[n];
         hold_seq_d[n] = restart_seq_i;
       end
       pend_count_d  = '0;

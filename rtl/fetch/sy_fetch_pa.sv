@@ -286,6 +286,10 @@ module sy_fetch_pa
   logic [ XLEN-1:0] branch_dest;
   logic [SEQ_W-1:0] seq_base;
   logic [ XLEN-1:0] restart_pc;
+  logic [ XLEN-1:0] issued_pc_q;  // packet last handed to decode
+  logic [SEQ_W-1:0] issued_seq_q;
+  logic             issued_in_ex_q;  // that packet sits in EX1
+  logic [ XLEN-1:0] resume_pc;
 
   assign branch_dest = pc_q + {{(XLEN - 21) {ctl_op.body[18]}}, ctl_op.body, 2'b00};
   assign seq_base    = (commit_i.valid ? commit_i.seq : last_seq_q) + SEQ_W'(1);
@@ -331,7 +335,7 @@ module sy_fetch_pa
       .loop_state_i  (loop_state_i),
       .flush_i       (redirect_i.valid),
       .flush_vec_i   (redirect_i.vec),
-      .restart_pc_i  (restart_pc),
+      .resume_pc_i   (resume_pc),
       .restart_seq_i (seq_base)
   );
 
@@ -515,6 +519,31 @@ module sy_fetch_pa
   assign pkt_o   = queue_q[0];
   assign empty_o = queue_count_q == '0;
 
+  // RESUME ADDRESS
+  // Handler entry judges the loops against the packet it discards, because
+  // the return to that packet is a branch and reloads nothing. EX1 is
+  // tracked here rather than compared with ex_seq_i, which arrives late.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issued_pc_q    <= '0;
+      issued_seq_q   <= '0;
+      issued_in_ex_q <= 1'b0;
+    end else begin
+      if (q_pop) begin
+        issued_pc_q  <= queue_q[0].pc;
+        issued_seq_q <= queue_q[0].seq;
+      end
+
+      if (redirect_i.valid) begin
+        issued_in_ex_q <= 1'b0;
+      end else if (pkt_ready_i) begin
+        issued_in_ex_q <= q_pop;
+      end
+    end
+  end
+
+  assign resume_pc = (redirect_i.vec && issued_in_ex_q) ? issued_pc_q : restart_pc;
+
   // BRANCH COMMIT RULE
   // The three packets after EX1 are in the queue, or the rest can leave PA
   // without waiting for fetch. A packet held by a loop decision that waits for
@@ -545,6 +574,7 @@ module sy_fetch_pa
   `SY_ASSERT(delays_queued_at_branch,
              branch_commit && remaining == 2'd0 |-> queue_count_q == Q_W'(Q_DEPTH))
   `SY_ASSERT(pop_within_buffer, pop_o <= fb_count_i)
+  `SY_ASSERT(issued_tracks_ex1, issued_in_ex_q |-> ex_valid_i && ex_seq_i == issued_seq_q)
   `SY_ASSERT(capture_slot_legal, capture |-> slot_free)
   `SY_ASSERT(overflow_raised, emit && overflow |-> pkt_new.exc)
   `SY_COVER(one_packet_body_repeat, emit && back && back_pc == pc_q ##1 emit && lb_hit)
