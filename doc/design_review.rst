@@ -41,7 +41,7 @@ that covers it, or says that none exists yet.
      - A one-packet body at the minimum setup distance bubbles because the buffer was read in F0 and the setup committed after the first body packets passed capture. The first back-edge after a return refetched. After a DMA overlay with the same loop addresses the buffer replayed old code.
      - high
      - Setups are pre-decoded in PA, the buffer is read in PA with pass-through, F0 follows the back-edge when the buffer lacks the body, and DMA writes to the ITCM invalidate the buffer.
-     - ``backedge_timing`` (one-packet and nested bodies at the minimum setup distance, after a return from a handler that used loops, after an ITCM overlay)
+     - ``backedge_timing`` (one-packet and nested bodies at the minimum setup distance, after a return from a handler that used loops, after an ITCM overlay); ``loop_return_edges``, in which one back-edge after a return into a nested loop still takes 2 cycles on the large and mid-span builds (listed as a known issue)
    * - 6
      - A packet with an AXI store and a vector op waits for a full queue, the store goes out, an irq pre-empts the packet and it re-executes after return, so the peripheral sees two writes.
      - medium
@@ -71,7 +71,7 @@ that covers it, or says that none exists yet.
      - A move to a loop register reloads the capture pointer and counts under packets that are not flushed, so the next pass replays wrong packets or an inner loop runs one extra iteration.
      - high
      - A move updates only the written field in PA and invalidates the buffer if a start or end changed.
-     - ``loop_mvc_capture``, which fails on the large build (listed as a known issue)
+     - ``loop_mvc_capture``, ``loop_mvc_late``
    * - 12
      - ``[p0] LOOP0`` over body A followed by ``[!p0] LOOP0`` over body B. With ``p0`` true the pre-decoded second setup replaces A's range, so A runs once.
      - medium
@@ -91,4 +91,4 @@ that covers it, or says that none exists yet.
      - The core is reset alone with an AXI read outstanding, and the old response is taken for the first new access.
      - medium
      - The interface specification requires both AXI peers to be reset with the core, and the master asserts that no response arrives without an outstanding request.
-     - assertion in the scalar load-store unit; no test resets the core alone with an access outstanding yet
+     - ``reset_axi_outstanding`` (core and slave reset together with a read outstanding), and the assertion in the scalar load-store unit that no response arrives without a request
