@@ -195,3 +195,36 @@ def expect_words(dtcm, address, expected, what):
     if found != list(expected):
         return [f'{what}: {[hex(v) for v in found]}, expected {[hex(v) for v in expected]}']
     return []
+
+
+# CYCLE TRACE
+def trace(case_dir):
+    """(cycle, kind, value, pc) of the commits, takes and exceptions that +commit_trace prints.
+
+    kind is 'commit', 'take' (value is the line) or 'exception' (value is the cause).
+    """
+    events = []
+    for line in sim_lines(case_dir, 'tb control: cycle '):
+        fields = line.split()
+        cycle, kind = int(fields[3]), fields[4]
+        if kind == 'commit':
+            events.append((cycle, kind, 0, int(fields[5], 16)))
+        elif kind == 'take':
+            events.append((cycle, kind, int(fields[5]), int(fields[7], 16)))
+        elif kind == 'exception':
+            events.append((cycle, kind, int(fields[5]), int(fields[7], 16)))
+    return events
+
+
+def pin_cycles(case_dir):
+    """(line, cycle) of every scripted raise, the cycle being the first one the pin is high in.
+
+    The driver raises a line on a falling edge and prints the count of the
+    rising edge before it, so the line is first sampled at the next one.
+    """
+    raised = []
+    for line in sim_lines(case_dir, 'tb control: line '):
+        fields = line.split()
+        if fields[4] == 'raised':
+            raised.append((int(fields[3]), int(fields[7]) + 1))
+    return raised
