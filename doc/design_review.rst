@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it
 and got only the requirements and the plan. They worked concrete cases through
 it and reported the faults they could show. A second review of the plan added
-cases 10 to 15. Every case below was fixed in the architecture or the
+cases 10 to 15, and proposed changes to the architecture are reviewed the
+same way from case 16 on. Every case below was fixed in the architecture or the
 instruction set, or is marked otherwise. The last column names the test or run
 that covers it, or says that none exists yet.
 
@@ -92,3 +93,8 @@ that covers it, or says that none exists yet.
      - medium
      - The interface specification requires both AXI peers to be reset with the core, and the master asserts that no response arrives without an outstanding request.
      - ``reset_axi_outstanding`` (core and slave reset together with a read outstanding), and the assertion in the scalar load-store unit that no response arrives without a request
+   * - 16
+     - Proposed change: a BR target reaches fetch from a register one cycle after the BR commits. The first delay packet raises an exception in that next cycle, so the registered target and the exception entry reach F0 together, and the target can win and skip the handler.
+     - high
+     - A flush in the cycle after a BR commits cancels the pending target at F0. The target is kept only in EBT, and RETE re-arms it.
+     - ``br_delay_exception`` (faults in the first and second delay packets of BR, BR with a ``.new`` target and B)

@@ -1,0 +1,103 @@
+from dv.model import isa
+from dv.tests.common import EXC_ENTRY, Case, emit, expect_words, finish, line_bytes, nops, \
+    program, trace, vector_entry
+
+LOG = 0x3000
+COLLISION, MISALIGNED = 2, 3
+
+
+def build(params):
+    prog = program(params)
+
+    # The handler logs ECAUSE, EBD, EBT and EPC, removes the cause (aligns r12
+    # and clears p3) and returns to the faulting packet with RETE, which
+    # re-arms the register branch.
+    vector_entry(prog, params, EXC_ENTRY, 'exception_handler')
+    here = prog.addr
+    prog.at(0x800)
+    prog.label('exception_handler')
+    for register in ('ecause', 'ebd', 'ebt', 'epc'):
+        emit(prog, isa.mvc_from(26, register))
+        emit(prog, isa.st(26, 18, 1, pi=True))
+    emit(prog, isa.andi(12, 12, -4))
+    emit(prog, isa.cmpi(3, 0, 0, 'ne'))
+    emit(prog, isa.rete())
+    nops(prog, 3)
+    prog.at(here)
+
+    emit(prog, isa.movk(18, LOG))
+    cases = []
+
+    # Each fault sits in the packet right after the BR, with nothing to hold
+    # either of them, so the exception is raised in the cycle after the BR
+    # commits.
+    def case(name, kind, slot, fault):
+        target = f'{name}_target'
+        emit(prog, isa.movk(12, 0x502))
+        emit(prog, isa.cmpi(3, 0, 0, 'eq'))  # p3 = 1
+        emit(prog, isa.Ref(lambda address, labels: isa.movk(16, labels[target] - 8),
+                           f'movk {target}'))
+        emit(prog, isa.addi(16, 16, 8))
+        prog.label(name)
+        if kind == 'new':
+            emit(prog, isa.br(17, n=True), isa.addi(17, 16, 0))
+        elif kind == 'register':
+            emit(prog, isa.br(16))
+        else:
+            emit(prog, isa.b(target))
+        for position in (1, 2, 3):
+            if position == slot:
+                prog.label(f'{name}_fault')
+                emit(prog, *fault)
+            else:
+                emit(prog, isa.addi(10 + position, 10 + position, 1))
+        emit(prog, isa.addi(14, 14, 1))  # skipped
+        prog.label(target)
+        emit(prog, isa.addi(15, 15, 1))
+        nops(prog, 2)
+        cases.append((name, slot))
+
+    misaligned = [isa.ld(1, 12, 0), isa.addi(9, 9, 1)]
+    collision = [isa.mvc_from(13, 'lc0'), isa.addi(13, 13, 1, g=('p', 3))]
+    expected = []
+    for kind in ('register', 'new', 'immediate'):
+        case(f'{kind}_first', kind, 1, misaligned)
+        expected.append((f'{kind}_first', MISALIGNED, 3))
+        case(f'{kind}_collision', kind, 1, collision)
+        expected.append((f'{kind}_collision', COLLISION, 3))
+        case(f'{kind}_second', kind, 2, misaligned)
+        expected.append((f'{kind}_second', MISALIGNED, 2))
+    for register in (11, 12, 13, 14, 15):
+        emit(prog, isa.st(register, 18, 1, pi=True))
+    finish(prog)
+    labels = prog.labels
+    entry = EXC_ENTRY * line_bytes(params)
+
+    def check(dtcm, params):
+        words = []
+        for name, cause, owed in expected:
+            words += [cause, owed, labels[f'{name}_target'], labels[f'{name}_fault']]
+        return expect_words(dtcm, LOG, words, 'ECAUSE, EBD, EBT and EPC')
+
+    # The exception entry and the target after the re-arm are the next packets
+    # that commit.
+    def sim_check(case_dir, result, params):
+        events = trace(case_dir)
+        problems = []
+        for name, slot in cases:
+            fault = labels[f'{name}_fault']
+            hits = [index for index, (_, kind, _, pc) in enumerate(events)
+                    if kind == 'exception' and pc == fault]
+            if len(hits) != 1:
+                problems.append(f'{name}: {len(hits)} exceptions at {fault:08x}')
+                continue
+            after = [pc for _, kind, _, pc in events[hits[0] + 1:] if kind == 'commit']
+            if not after or after[0] != entry:
+                problems.append(f'{name}: {after[0] if after else None} committed after the '
+                                f'exception, expected the entry at {entry:08x}')
+            landing = [pc for pc in after if pc == labels[f'{name}_target'] or pc == fault]
+            if landing[:2] != [fault, labels[f'{name}_target']]:
+                problems.append(f'{name}: the re-armed branch did not land on its target')
+        return problems
+
+    return Case(prog, check=check, sim_check=sim_check, plusargs=['+commit_trace'])
