@@ -96,5 +96,5 @@ that covers it, or says that none exists yet.
    * - 16
      - Proposed change: a BR target reaches fetch from a register one cycle after the BR commits. The first delay packet raises an exception in that next cycle, so the registered target and the exception entry reach F0 together, and the target can win and skip the handler.
      - high
-     - A flush in the cycle after a BR commits cancels the pending target at F0. The target is kept only in EBT, and RETE re-arms it.
+     - Required before the change is taken: a flush in the cycle after a BR commits cancels the pending target at F0. The target is kept only in EBT, and RETE re-arms it.
      - ``br_delay_exception`` (faults in the first and second delay packets of BR, BR with a ``.new`` target and B)
