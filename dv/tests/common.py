@@ -104,6 +104,12 @@ def expect_fault(prog, packet_ops, label, resume_reg=29):
     prog.label(label)
 
 
+def align(prog):
+    """NOP packets up to the next fetch-line boundary, for code that falls through to it."""
+    while prog.addr % (4 * prog.issue_w):
+        emit(prog, isa.nop())
+
+
 def words(values, width):
     """Little-endian bytes of integers of width bytes."""
     return b''.join((int(v) & ((1 << (8 * width)) - 1)).to_bytes(width, 'little') for v in values)

@@ -1,5 +1,5 @@
 from dv.model import isa
-from dv.tests.common import EXC_ENTRY, Case, SCRATCH_V, address_list, const, emit, finish, \
+from dv.tests.common import EXC_ENTRY, Case, SCRATCH_V, address_list, align, const, emit, finish, \
     irq_script, line_bytes, nops, program, trace, vector_entry
 
 LOAD_BASE = 0x4000
@@ -60,7 +60,7 @@ def build(params):
     runs = []      # (first label, end label) of packets that must commit one a cycle
 
     def run(name, pad, shape, first_ctl=None, count=RUN):
-        prog.line()
+        align(prog)
         nops(prog, pad)
         prog.label(name)
         for k, size in enumerate(sizes(shape)[:count]):
@@ -89,7 +89,7 @@ def build(params):
     edges = []
     for pad in range(1, ops):
         name = f'loop_{pad}'
-        prog.line()
+        align(prog)
         nops(prog, pad)
         emit(prog, isa.loopi(0, name, f'{name}_last', 6))
         nops(prog, 2)
@@ -116,7 +116,7 @@ def build(params):
     for pad in range(1, ops):
         name = f'faulted_{pad}'
         emit(prog, isa.movk(19, LOAD_BASE + 2))
-        prog.line()
+        align(prog)
         nops(prog, pad)
         prog.label(name)
         for k in range(RUN):
