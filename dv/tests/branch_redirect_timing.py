@@ -1,6 +1,5 @@
 from dv.model import isa
-from dv.tests.common import SCRATCH_V, Case, const, emit, finish, line_bytes, nops, program, \
-    trace
+from dv.tests.common import SCRATCH_V, Case, const, emit, finish, nops, program, trace
 
 BANK = 6
 LOAD_BASE = 0x4000

@@ -234,3 +234,23 @@ def pin_cycles(case_dir):
         if fields[4] == 'raised':
             raised.append((int(fields[3]), int(fields[7]) + 1))
     return raised
+
+
+def backedge_problems(events, pairs):
+    """Back-edges among the (end, start) address pairs that took a cycle, and the pairs seen.
+
+    A take or an exception between two commits is not a back-edge.
+    """
+    problems, seen = [], set()
+    previous = None
+    for cycle, kind, _, pc in events:
+        if kind != 'commit':
+            previous = None
+            continue
+        if previous and (previous[1], pc) in pairs:
+            seen.add((previous[1], pc))
+            if cycle != previous[0] + 1:
+                problems.append(f'back-edge {previous[1]:08x} to {pc:08x} took '
+                                f'{cycle - previous[0] - 1} cycles at cycle {cycle}')
+        previous = (cycle, pc)
+    return problems, seen

@@ -1,12 +1,14 @@
 from dv.model import isa
-from dv.tests.common import Case, address_list, align, emit, finish, irq_script, nops, program, \
-    sim_lines, trace, vector_entry
+from dv.tests.common import Case, align, backedge_problems, emit, finish, irq_script, nops, \
+    program, sim_lines, trace, vector_entry
 
 # body packets, count, and the passes that start a rewrite, far enough apart
 # that one rewrite ends before the next starts
 REWRITTEN = [(4, 20, (2, 6, 10, 14, 17)), (4, 20, (3, 7, 11, 15, 18)), (3, 24, (2, 7, 12, 17, 20)),
              (2, 30, (3, 10, 17, 23)), (6, 14, (2, 5, 8, 11, 13))]
 INTERRUPTED = [(3, 6, 0), (3, 6, 2), (5, 4, 1), (2, 12, 3), (1, 24, 0)]  # body, count, raise delay
+# one return a few passes before the end: body packets, count, the commit of the start that raises
+RETURNED = [(body, 12, at) for body in (1, 2, 3) for at in range(12 - 8 // body, 12)]
 
 
 def exit_packet(prog, exits, name, size):
@@ -57,6 +59,7 @@ def build(params):
     edges = []
     rewrites = []
     raises = []
+    late = []
 
     # The handler runs its own LOOP0, so the interrupted body is not in the
     # loop buffer after the return.
@@ -97,6 +100,14 @@ def build(params):
         edges.append((f'{name}_end', name))
         exit_packet(prog, exits, name, 2 + index % 3)
         raises.append((name, delay))
+    # one irq late in the loop, so that the return leaves a few passes whose
+    # back-edges are followed by fetch before the exit
+    for index, (body, count, at) in enumerate(RETURNED):
+        name = f'returned{index}'
+        counted_loop(prog, name, body, count, pad=index % 4)
+        edges.append((f'{name}_end', name))
+        exit_packet(prog, exits, name, 1 + index % 4)
+        late.append((name, at))
     finish(prog)
 
     labels = prog.labels
@@ -107,7 +118,8 @@ def build(params):
 
     rewrite = '+itcm_rewrite=' + ','.join(
         f'{labels[name]:x}:{at}:{span(name)[0]:x}:{span(name)[1]:x}' for name, at in rewrites)
-    script = irq_script(*[(labels[name], 0, 0, delay, delay, 0, 0) for name, delay in raises])
+    script = irq_script(*[(labels[name], 0, 0, delay, delay, 0, 0) for name, delay in raises],
+                        *[(labels[name], at, 0, 0, 0, 0, 0) for name, at in late])
 
     def sim_check(case_dir, result, params):
         windows = []
@@ -120,9 +132,15 @@ def build(params):
         for (low, high), (next_low, _) in zip(windows, windows[1:]):
             if next_low <= high:
                 problems.append(f'ITCM rewrites overlap at cycle {next_low}')
-        found, measured = exit_problems(trace(case_dir), labels, exits, windows)
+        events = trace(case_dir)
+        found, measured = exit_problems(events, labels, exits, windows)
         problems += found
-        for group in ('rewritten', 'interrupted'):
+        pairs = {(labels[end], labels[start]) for end, start in edges}
+        found, seen = backedge_problems(events, pairs)
+        problems += found
+        problems += [f'back-edge {end} to {start} never taken' for end, start in edges
+                     if start.startswith('returned') and (labels[end], labels[start]) not in seen]
+        for group in ('rewritten', 'interrupted', 'returned'):
             if not any(name.startswith(group) for name in measured):
                 problems.append(f'no {group} loop exit was measured')
         returns = [pc for _, kind, _, pc in trace(case_dir) if kind == 'take']
@@ -132,8 +150,6 @@ def build(params):
                 problems.append(f'{len(inside)} returns into {name}, expected two or more')
         return problems
 
-    edges_arg = address_list('zero_backedge', *[(labels[end], labels[start])
-                                                for end, start in edges])
     return Case(prog, interrupts=True, sim_check=sim_check,
-                plusargs=[edges_arg, rewrite, script, '+commit_trace', '+ack_check',
+                plusargs=[rewrite, script, '+commit_trace', '+ack_check',
                           '+irq_wait_max=3000'])

@@ -1,6 +1,6 @@
 from dv.model import isa
-from dv.tests.common import EXC_ENTRY, Case, align, const, emit, finish, nops, program, \
-    read_words, trace, vector_entry
+from dv.tests.common import EXC_ENTRY, Case, align, backedge_problems, const, emit, finish, nops, \
+    program, read_words, trace, vector_entry
 
 LOG = 0x3000
 MISALIGNED_ADDRESS = 0x502
@@ -173,20 +173,8 @@ def build(params):
 
     def sim_check(case_dir, result, params):
         events = trace(case_dir)
-        problems = []
         pairs = {(labels[end], labels[start]) for end, start in edges}
-        taken = set()
-        previous = None
-        for cycle, kind, _, pc in events:
-            if kind != 'commit':
-                previous = None
-                continue
-            if previous and (previous[1], pc) in pairs:
-                taken.add((previous[1], pc))
-                if cycle != previous[0] + 1:
-                    problems.append(f'back-edge {previous[1]:08x} to {pc:08x} took '
-                                    f'{cycle - previous[0] - 1} cycles at cycle {cycle}')
-            previous = (cycle, pc)
+        problems, taken = backedge_problems(events, pairs)
         faults = [pc for _, kind, _, pc in events if kind == 'exception']
         if len(faults) != len(CASES):
             problems.append(f'{len(faults)} exceptions for {len(CASES)} cases')

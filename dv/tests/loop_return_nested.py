@@ -1,6 +1,6 @@
 from dv.model import isa
-from dv.tests.common import NMI_LINE, Case, align, const, emit, finish, irq_script, nops, \
-    program, read_words, trace, vector_entry
+from dv.tests.common import NMI_LINE, Case, align, backedge_problems, const, emit, finish, \
+    irq_script, nops, program, read_words, trace, vector_entry
 
 LOG = 0x3000
 OUTER = 3
@@ -152,20 +152,8 @@ def build(params):
 
     def sim_check(case_dir, result, params):
         events = trace(case_dir)
-        problems = []
         pairs = {(labels[end], labels[start]) for end, start in edges}
-        taken = {}
-        previous = None
-        for cycle, kind, _, pc in events:
-            if kind != 'commit':
-                previous = None
-                continue
-            if previous and (previous[1], pc) in pairs:
-                taken[(previous[1], pc)] = taken.get((previous[1], pc), 0) + 1
-                if cycle != previous[0] + 1:
-                    problems.append(f'back-edge {previous[1]:08x} to {pc:08x} took '
-                                    f'{cycle - previous[0] - 1} cycles at cycle {cycle}')
-            previous = (cycle, pc)
+        problems, taken = backedge_problems(events, pairs)
         takes = [(line, pc) for _, kind, line, pc in events if kind == 'take']
         in_handler = [line for line, pc in takes if pc >= 0x800 and pc < 0x1000]
         if NMI_LINE not in in_handler or 0 not in in_handler:
