@@ -53,26 +53,29 @@ def build(params):
                 emit(prog, isa.addi(3, 3, 1))
             raises.append((name, 1, line, delay))
 
-    # after a branch, with and without scalar bank waits in the shadow
-    for waits in (False, True):
-        for delay in range(6):
-            name = f'branch_{int(waits)}_{delay}'
-            prog.label(f'{name}_raise')
-            emit(prog, isa.addi(4, 4, 1))
-            emit(prog, isa.addi(4, 4, 1))
-            emit(prog, isa.addi(4, 4, 1))
-            prog.label(name)
-            loads = [isa.ld(24, 12, 0), isa.ld(25, 15, 0), isa.ld(26, 12, 0)] if waits else []
-            emit(prog, isa.b(f'{name}_target'), *loads[:1])
-            emit(prog, isa.addi(5, 5, 1), *loads[1:2])
-            emit(prog, isa.addi(6, 6, 1), *loads[2:])
-            emit(prog, isa.addi(7, 7, 1))
-            emit(prog, isa.addi(8, 8, 1))  # skipped
-            prog.label(f'{name}_target')
-            for _ in range(12):
-                emit(prog, isa.addi(9, 9, 1))
-            raises.append((f'{name}_raise', 1, IRQ_LINE, delay))
-            branches.append(name)
+    # after a B or a BR, with and without scalar bank waits in the shadow
+    for kind in ('immediate', 'register'):
+        for waits in (False, True):
+            for delay in range(6):
+                name = f'{kind}_{int(waits)}_{delay}'
+                target = f'{name}_target'
+                prog.label(f'{name}_raise')
+                emit(prog, isa.Ref(lambda address, labels, target=target:
+                                   isa.movk(16, labels[target]), f'movk {target}'))
+                emit(prog, isa.addi(4, 4, 1))
+                emit(prog, isa.addi(4, 4, 1))
+                prog.label(name)
+                loads = [isa.ld(24, 12, 0), isa.ld(25, 15, 0), isa.ld(26, 12, 0)] if waits else []
+                emit(prog, isa.b(target) if kind == 'immediate' else isa.br(16), *loads[:1])
+                emit(prog, isa.addi(5, 5, 1), *loads[1:2])
+                emit(prog, isa.addi(6, 6, 1), *loads[2:])
+                emit(prog, isa.addi(7, 7, 1))
+                emit(prog, isa.addi(8, 8, 1))  # skipped
+                prog.label(target)
+                for _ in range(12):
+                    emit(prog, isa.addi(9, 9, 1))
+                raises.append((f'{name}_raise', 1, IRQ_LINE, delay))
+                branches.append(name)
 
     # inside a packet held by SYNC, then by a full queue
     for line in (IRQ_LINE, NMI_LINE):
