@@ -99,6 +99,25 @@ def build(params):
         target(name, offset)
         emit(prog, isa.sync(0x2))
 
+    # A loop end packet among the delay packets: its back-edge takes no cycle,
+    # and as the third delay packet it gives way to the target.
+    for slot in (1, 2, 3):
+        for count in (1, 2, 3):
+            name = f'loop_{slot}_{count}'
+            emit(prog, isa.loopi(0, f'{name}_start', f'{name}_end', count))
+            nops(prog, 2)
+            prog.label(name)
+            emit(prog, isa.b(f'{name}_target'))
+            prog.label(f'{name}_start')
+            for k in range(slot):
+                if k == slot - 1:
+                    prog.label(f'{name}_end')
+                emit(prog, scalar(k))
+            for k in range(slot, 4):
+                emit(prog, scalar(k))
+            cases.append((name, f'{name}_target', False))
+            target(name, slot % ops)
+
     # scalar bank waits in the branch packet and the first two delay packets
     for offset in range(ops):
         for kind in ('immediate', 'register'):
