@@ -62,8 +62,8 @@ def build(params):
     # register targets, loaded and produced in the branch packet
     for offset in range(ops):
         name = f'register_{offset}'
-        emit(prog, isa.Ref(lambda address, labels, name=name: isa.movk(16, labels[f'{name}_target']),
-                           f'movk {name}'))
+        emit(prog, isa.Ref(lambda address, labels, name=name:
+                           isa.movk(16, labels[f'{name}_target']), f'movk {name}'))
         branch(name, isa.br(16))
         target(name, offset)
     for offset in range(ops):

@@ -5,7 +5,7 @@ from dv.tests.common import NMI_LINE, Case, align, backedge_problems, const, emi
 LOG = 0x3000
 OUTER = 3
 INNER = 3
-AIM = 3  # packets from the raising packet to the take, to aim the raises; the log checks where they landed
+AIM = 3  # packets from the raising one to the take; the log shows where each entry landed
 SHAPES = [(1, 0), (1, 1), (3, 0), (2, 2)]  # inner body packets, outer packets after the inner end
 GIE, PGIE = 1, 2
 
@@ -111,7 +111,8 @@ def build(params):
             prog.label(f'{name}_after')
             emit(prog, isa.addi(9, 9, 1))
             emit(prog, isa.addi(9, 9, 1))
-            edges += [(f'{name}_inner_end', f'{name}_inner'), (f'{name}_outer_end', f'{name}_outer')]
+            edges += [(f'{name}_inner_end', f'{name}_inner'),
+                      (f'{name}_outer_end', f'{name}_outer')]
             raises.append((f'{name}_outer', 1, 1, offset - AIM))
             blocks.append(name)
     finish(prog)
@@ -128,7 +129,7 @@ def build(params):
         entries = read_words(dtcm, LOG, 3 * len(raises))
         return [tuple(entries[3 * k:3 * k + 3]) for k in range(len(raises))]
 
-    def check(dtcm, params):
+    def coverage(dtcm):
         problems = []
         seen = set()
         for resume, inner_count, outer_count in landed(dtcm):
@@ -153,7 +154,8 @@ def build(params):
     def sim_check(case_dir, result, params):
         events = trace(case_dir)
         pairs = {(labels[end], labels[start]) for end, start in edges}
-        problems, taken = backedge_problems(events, pairs)
+        found, taken = backedge_problems(events, pairs)
+        problems = coverage(result.dtcm) + found
         takes = [(line, pc) for _, kind, line, pc in events if kind == 'take']
         in_handler = [line for line, pc in takes if pc >= 0x800 and pc < 0x1000]
         if NMI_LINE not in in_handler or 0 not in in_handler:
@@ -163,5 +165,5 @@ def build(params):
                 problems.append(f'back-edge {end} to {start} never taken')
         return problems[:12]
 
-    return Case(prog, interrupts=True, check=check, sim_check=sim_check,
+    return Case(prog, interrupts=True, sim_check=sim_check,
                 plusargs=[script, '+commit_trace', '+ack_check', '+irq_wait_max=5000'])
