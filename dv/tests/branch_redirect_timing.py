@@ -1,6 +1,5 @@
 from dv.model import isa
-from dv.tests.common import SCRATCH_V, Case, const, emit, finish, line_bytes, nops, program, \
-    trace
+from dv.tests.common import SCRATCH_V, Case, const, emit, finish, nops, program, trace
 
 BANK = 6
 LOAD_BASE = 0x4000
@@ -63,8 +62,8 @@ def build(params):
     # register targets, loaded and produced in the branch packet
     for offset in range(ops):
         name = f'register_{offset}'
-        emit(prog, isa.Ref(lambda address, labels, name=name: isa.movk(16, labels[f'{name}_target']),
-                           f'movk {name}'))
+        emit(prog, isa.Ref(lambda address, labels, name=name:
+                           isa.movk(16, labels[f'{name}_target']), f'movk {name}'))
         branch(name, isa.br(16))
         target(name, offset)
     for offset in range(ops):
@@ -99,6 +98,25 @@ def build(params):
         branch(name, isa.b(f'{name}_target'), (vector, vector, vector), branch_ops=vector)
         target(name, offset)
         emit(prog, isa.sync(0x2))
+
+    # A loop end packet among the delay packets: its back-edge takes no cycle,
+    # and as the third delay packet it gives way to the target.
+    for slot in (1, 2, 3):
+        for count in (1, 2, 3):
+            name = f'loop_{slot}_{count}'
+            emit(prog, isa.loopi(0, f'{name}_start', f'{name}_end', count))
+            nops(prog, 2)
+            prog.label(name)
+            emit(prog, isa.b(f'{name}_target'))
+            prog.label(f'{name}_start')
+            for k in range(slot):
+                if k == slot - 1:
+                    prog.label(f'{name}_end')
+                emit(prog, scalar(k))
+            for k in range(slot, 4):
+                emit(prog, scalar(k))
+            cases.append((name, f'{name}_target', False))
+            target(name, slot % ops)
 
     # scalar bank waits in the branch packet and the first two delay packets
     for offset in range(ops):
