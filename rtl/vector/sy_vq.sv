@@ -117,59 +117,127 @@ module sy_vq
   // The reset only disables the checks and is never sampled as data.
   // verilator lint_off SYNCASYNCNET
 
-  // Every push takes the running push count as its tag, and a pop must
-  // return exactly the tag that the pop count expects. With the occupancy
-  // tied to both counters this covers loss, duplication and reordering.
-  localparam int unsigned TAG_W = 32;
-
-  logic [TAG_W-1:0] push_total_q;
-  logic [TAG_W-1:0] pop_total_q;
-  logic [TAG_W-1:0] tag_q        [VQ_DEPTH];
-  logic [TAG_W-1:0] head_tag;
+  // REFERENCE QUEUE
+  // Every accepted push is copied into the reference slot of its push count,
+  // and every pop must return the copy of its pop count, so an entry that is
+  // lost, popped twice or overtaken fails PopReturnsOldest. The checks are
+  // single expressions, so the prover takes them as they are, and the slot
+  // checks below them are what closes its induction.
+  logic      [PTR_W-1:0] ref_wr_q;
+  logic      [PTR_W-1:0] ref_rd_q;
+  logic      [CNT_W-1:0] ref_count_q;  // pushed and not yet popped
+  vq_entry_t             ref_entry_q [VQ_DEPTH];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      push_total_q <= '0;
-      pop_total_q  <= '0;
+      ref_wr_q    <= '0;
+      ref_rd_q    <= '0;
+      ref_count_q <= '0;
     end else begin
       if (push) begin
-        push_total_q <= push_total_q + 1'b1;
+        ref_wr_q <= (ref_wr_q == LAST_PTR) ? '0 : ref_wr_q + 1'b1;
       end
       if (pop) begin
-        pop_total_q <= pop_total_q + 1'b1;
+        ref_rd_q <= (ref_rd_q == LAST_PTR) ? '0 : ref_rd_q + 1'b1;
       end
+      ref_count_q <= ref_count_q + CNT_W'(push) - CNT_W'(pop);
     end
   end
 
-  for (genvar i = 0; i < VQ_DEPTH; i++) begin : g_tag
+  for (genvar i = 0; i < VQ_DEPTH; i++) begin : g_ref_entry
     always_ff @(posedge clk_i) begin
-      if (push && wr_ptr_q == PTR_W'(i)) begin
-        tag_q[i] <= push_total_q;
+      if (push && ref_wr_q == PTR_W'(i)) begin
+        ref_entry_q[i] <= entry_i;
       end
     end
   end
 
-  assign head_tag = tag_q[rd_ptr_q];
+  vq_entry_t ref_head;
 
-  logic [TAG_W-1:0] occupied_end;
-  logic [TAG_W-1:0] expected_wr_ptr;
+  always_comb begin
+    ref_head = ref_entry_q[0];
+    for (int i = 1; i < VQ_DEPTH; i++) begin
+      if (ref_rd_q == PTR_W'(i)) begin
+        ref_head = ref_entry_q[i];
+      end
+    end
+  end
 
-  assign occupied_end = TAG_W'(rd_ptr_q) + TAG_W'(count_q);
-  assign expected_wr_ptr = (occupied_end >= VQ_DEPTH) ? occupied_end - VQ_DEPTH : occupied_end;
+  // port checks
+  PopReturnsOldest : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !pop || head_o == ref_head)
+    else $error("%m: PopReturnsOldest");
 
-  // single-expression checks
+  NoPopWithoutPush : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !pop || ref_count_q != '0)
+    else $error("%m: NoPopWithoutPush");
+
+  HeadOffered : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      head_valid_o == (ref_count_q != '0))
+    else $error("%m: HeadOffered");
+
+  FullOnlyWhenFull : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      full_o == (ref_count_q == DEPTH_CNT))
+    else $error("%m: FullOnlyWhenFull");
+
+  // slot checks
+  ReadPointerMatches : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_ptr_q == ref_rd_q && count_q == ref_count_q)
+    else $error("%m: ReadPointerMatches");
+
+  WritePointerMatches : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_ptr_q == ref_wr_q)
+    else $error("%m: WritePointerMatches");
+
+  localparam logic [PTR_W:0] DEPTH_END = (PTR_W + 1)'(VQ_DEPTH);
+
+  logic [PTR_W:0] ref_end;  // read pointer plus count, before the wrap
+
+  assign ref_end = (PTR_W + 1)'(ref_rd_q) + (PTR_W + 1)'(ref_count_q);
+
+  ReferenceEndsAtWrite : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (PTR_W + 1)'(ref_wr_q) == ((ref_end >= DEPTH_END) ? ref_end - DEPTH_END : ref_end))
+    else $error("%m: ReferenceEndsAtWrite");
+
+  // Pointer ranges and slot distances compare against constants that some
+  // depths make trivially true.
+  /* verilator lint_off CMPCONST */
+  ReferenceInRange : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ref_count_q <= DEPTH_CNT && ref_rd_q <= LAST_PTR && ref_wr_q <= LAST_PTR)
+    else $error("%m: ReferenceInRange");
+
+  for (genvar i = 0; i < VQ_DEPTH; i++) begin : g_slot_check
+    logic [PTR_W:0] ahead;  // entries between the head and this slot
+    logic           held;
+    vq_entry_t      stored;
+    vq_entry_t      expected;
+
+    assign ahead = (PTR_W'(i) >= rd_ptr_q) ? (PTR_W + 1)'(i) - rd_ptr_q :
+        (PTR_W + 1)'(i + VQ_DEPTH) - rd_ptr_q;
+    assign held = (PTR_W + 1)'(count_q) > ahead;
+    assign stored = entry_q[i];
+    assign expected = ref_entry_q[i];
+
+    SlotValidInWindow : assert property (@(posedge clk_i) disable iff (!rst_ni)
+        valid_q[i] == held)
+      else $error("%m: SlotValidInWindow");
+
+    SlotHoldsReference : assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !held || stored == expected)
+      else $error("%m: SlotHoldsReference");
+  end
+  /* verilator lint_on CMPCONST */
+
+  // Sequences and checks the prover does not take run in simulation only.
+`ifndef FORMAL
   `SY_ASSERT_NEVER(PushWhenFull, push_i && full_o)
   `SY_ASSERT_NEVER(PopWhenEmpty, pop_i && !head_valid_o)
   `SY_ASSERT(CountInRange, count_q <= DEPTH_CNT)
   `SY_ASSERT(CountMatchesValid, CNT_W'($countones(valid_q)) == count_q)
-  `SY_ASSERT(CountMatchesTotals, TAG_W'(count_q) == push_total_q - pop_total_q)
-  `SY_ASSERT(PointersMatchCount, TAG_W'(wr_ptr_q) == expected_wr_ptr)
   `SY_ASSERT(HeadSlotValid, empty_o || valid_q[rd_ptr_q])
   `SY_ASSERT(WriteSlotFree, full_o || !valid_q[wr_ptr_q])
-  `SY_ASSERT(PopInOrder, !pop || head_tag == pop_total_q)
   `SY_ASSERT_KNOWN(ControlKnown, {full_o, empty_o, head_valid_o, free_o, mem_pend_o})
 
-  // temporal checks
   // verilog_format: off
   OccupancyStep : assert property (@(posedge clk_i) disable iff (!rst_ni)
       $past(rst_ni) |-> count_q == $past(count_q) + CNT_W'($past(push)) - CNT_W'($past(pop)))
@@ -183,6 +251,7 @@ module sy_vq
       head_valid_o && !pop |=> head_valid_o && head_o == $past(head_o))
     else $error("%m: HeadHeldUntilPop");
   // verilog_format: on
+`endif
 
   `SY_COVER(Filled, full_o)
   `SY_COVER(PushPopAtOnce, push && pop)
