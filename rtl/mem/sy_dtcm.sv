@@ -374,13 +374,17 @@ module sy_dtcm
     end
   end
 
+`ifndef FORMAL
   scalar_wait_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) not ((s_req_i.req && !s_gnt_o) [* 4]))
   else $error("%m: scalar_wait_bound");
+`endif
 
   scalar_wait_formal :
   assert property (@(posedge clk_i) !rst_ni || s_wait_q <= 3'd3)
   else $error("%m: scalar_wait_formal");
+
+  `SY_COVER(scalar_wait_at_bound, s_wait_q == 3'd3)
 
   for (genvar b = 0; b < DTCM_BANKS; b++) begin : g_bound
     logic [2:0] dma_wait_q;
@@ -398,19 +402,25 @@ module sy_dtcm
       end
     end
 
+`ifndef FORMAL
     dma_grant_bound :
     assert property (@(posedge clk_i) disable iff (!rst_ni) not ((d_hit[b] && !d_win[b]) [* 4]))
     else $error("%m: dma_grant_bound");
+`endif
 
     dma_wait_formal :
     assert property (@(posedge clk_i) !rst_ni || dma_wait_q <= 3'd3)
     else $error("%m: dma_wait_formal");
 
+    `SY_COVER(dma_wait_at_bound, dma_wait_q == 3'd3)
+
     for (genvar p = 0; p < PATHS; p++) begin : g_path
+`ifndef FORMAL
       dma_path_bound :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
           not ((d_path_hit[p][b] && !d_path_win[p][b]) [* 8]))
       else $error("%m: dma_path_bound");
+`endif
 
       dma_path_formal :
       assert property (@(posedge clk_i) !rst_ni || path_wait_q[p] <= 4'd7)
@@ -431,6 +441,7 @@ module sy_dtcm
   `SY_ASSERT(dma_write_aligned, dma_wr_req_i.req |-> dma_wr_req_i.addr[$clog2(DMA_STRB_W)
                                 -1:0] == '0)
   `SY_ASSERT(dma_read_aligned, dma_rd_req_i.req |-> dma_rd_req_i.addr[$clog2(DMA_STRB_W)-1:0] == '0)
+  `SY_ASSERT(scalar_held, s_req_i.req && !s_gnt_o |=> s_req_i.req && $stable(s_req_i))
   `SY_ASSERT(dma_write_held, dma_wr_req_i.req && !dma_wr_gnt_o |=> dma_wr_req_i.req && $stable
                              (dma_wr_req_i))
   `SY_ASSERT(dma_read_held, dma_rd_req_i.req && !dma_rd_gnt_o |=> dma_rd_req_i.req && $stable
