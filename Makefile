@@ -66,6 +66,13 @@ unit:
 random:
 	$(PYTHON) dv/run_tests.py --rtl-dir $(RTL_DIR) --work-dir $(WORK_DIR)/random --builds "$(BUILD)" --seeds "$(RANDOM_SEEDS)" --tests random_prog
 
+# FORMAL
+# Every task of every proof in dv/formal, four at a time. A failed, undecided
+# or timed-out task fails the target.
+.PHONY: formal
+formal:
+	$(PYTHON) dv/formal/run.py --work-dir $(abspath $(WORK_DIR))/formal --jobs 4
+
 # MUTANTS
 # Each row of the mutant table is applied to a copy of the committed RTL and
 # run against its own test on the small build.
