@@ -86,12 +86,124 @@ writes are not logged. An MVC to PRED logs C 15 and a P line for every
 predicate. The model replays the interrupt entries of the testbench's log at
 the same packet boundaries, so handler packets are checked too.
 
+Formal proofs
+-------------
+
+``make formal`` proves two properties with SymbiYosys at small sizes: the
+vector queue passes every entry once and in order, and the DTCM arbiter grants
+the DMA and the scalar side within their bounds. Every proof closes by
+k-induction, so none is bounded. The proof forms are single-expression
+assertions in the RTL itself, so the same checks run in every simulation. The
+prover takes no implication or sequence, so the sequence forms of the bounds
+are compiled out under ``FORMAL`` and the counter forms beside them carry the
+bounds to the prover. The prover reads the assertion macros from
+``dv/formal/macros.svh``, where the implication and unknown-value macros are
+empty. Each task reads the design through a small environment in
+``dv/formal`` that resets it in the first cycle and leaves every other input
+free, apart from the interface rules listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Design and size
+     - Inputs
+     - Method
+   * - ``vq`` ``depth3``, ``depth4``, ``depth8``
+     - ``sy_vq`` with ``VQ_DEPTH`` 3, 4 and 8
+     - push, pop, entry and reset free
+     - induction, k = 2
+   * - ``dtcm`` ``banks4_full``, ``banks2_full``
+     - ``sy_dtcm`` with its banks, 4 banks of 64 bits or 2 banks of 128 bits, 128 bytes
+     - full core load
+     - induction, k = 16
+   * - ``dtcm`` ``banks4_any``, ``banks2_any``
+     - as above
+     - any core load
+     - induction, k = 16
+   * - ``dtcm`` ``cover_banks4``
+     - 4 banks of 64 bits
+     - full core load
+     - cover, 12 cycles
+
+A task passes only on a full proof, or for the cover task when every cover
+statement is reached. A failed, undecided, crashed or timed-out task (30
+minutes) fails the target, and so does a prepared model that holds a constant
+x, which is how an undriven input would reach the prover. The eight tasks run
+four at a time and take 152 s of wall time (``make formal``).
+
+Vector queue
+~~~~~~~~~~~~
+
+The assertions of ``sy_vq`` keep a reference queue beside the design. Every
+accepted push (``push_i`` while not full) is copied into the reference slot
+of its push count, and the checks below hold in every cycle out of reset.
+
+- A pop (``pop_i`` while the head is valid) presents the copy of its pop
+  count (``PopReturnsOldest``).
+- No pop happens while the pushes do not exceed the pops (``NoPopWithoutPush``).
+- The head is valid whenever the pushes exceed the pops (``HeadOffered``),
+  and ``full_o`` is high exactly when ``VQ_DEPTH`` entries are held
+  (``FullOnlyWhenFull``).
+
+The entries are free inputs, so an entry that is lost, popped twice or
+overtaken makes some pop differ from its reference copy, and the proof covers
+every entry rather than a chosen one. The pointer, count and slot checks
+(``ReadPointerMatches``, ``SlotValidInWindow``, ``SlotHoldsReference`` and
+their neighbours) are the strengthening that closes the induction. Depth 3
+covers the wrap of a queue whose depth is no power of two, and depth 8 is the
+small build's queue.
+
+DTCM grant bounds
+~~~~~~~~~~~~~~~~~
+
+The proof runs the real ``sy_dtcm``, ``sy_tcm_bank`` and ``sy_ram_sp``. At
+four banks of 64 bits a DMA beat is split into two bank words that are granted
+on their own, as the small build splits it into four, and at two banks of 128
+bits a beat is taken whole, as in the large build. The bank RAM is built from
+flops at this size. The bounds are counted in consecutive cycles in which a
+requester asks and is not granted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requester
+     - Longest wait
+     - Assertions (proof, simulation)
+   * - DMA requester of a bank, either path
+     - 3 cycles, so it is granted within 4 cycles
+     - ``dma_wait_formal``, ``dma_grant_bound``
+   * - Scalar request
+     - 3 cycles: a merge cycle, one DMA grant and that grant's merge cycle
+     - ``scalar_wait_formal``, ``scalar_wait_bound``
+   * - One DMA path alone
+     - 7 cycles, because the other path can take one DMA turn first
+     - ``dma_path_formal``, ``dma_path_bound``
+
+Under full core load the scalar side requests in every cycle and the vector
+packet requests every bank in every cycle. The write enables and byte masks
+stay free, so partial writes and their merge cycles occur on both. Because the
+scalar request always blocks one bank, the vector side is never granted under
+that load, so the any-load tasks prove the same bounds with every request
+free, which includes the vector grants. The environment assumes the interface
+rules, and each of them is also an assertion of ``sy_dtcm`` in simulation:
+
+- A scalar access is a naturally aligned word or part of one inside the DTCM
+  and is held unchanged until granted (``scalar_held``).
+- A DMA beat is 16-byte aligned inside the DTCM, has the direction of its path
+  and is held unchanged until granted (``dma_write_held``, ``dma_read_held``).
+
+The cover task reaches a wait of 3 cycles for the scalar request and for the
+DMA on every bank, so neither bound can be lowered. We have not proved the
+ITCM arbitration between fetch and DMA, which uses the same scheme, nor any
+bound on the vector side's wait.
+
 Running
 -------
 
 ``make test`` runs every test on the small, large and mid-span builds with seed
 1, and ``make random`` runs random programs with seeds 1 to 8 on the same
-builds. ``make mutants`` runs the mutant table. ``make test BUILD=small
+builds. ``make mutants`` runs the mutant table and ``make formal`` the proofs. ``make test BUILD=small
 TESTS=fir SEED=2`` runs one case with another seed.
 ``python3 dv/run_tests.py --model-only`` checks the programs on the model alone.
 Tests listed in ``dv/tests/known_issues.txt`` run and are reported, but do not
