@@ -152,7 +152,7 @@ def count_words(code, words):
 
 def candidates(path):
     """Yield (line number, text, class) for each logic line of one RTL file."""
-    in_assertions = False
+    assertion_depth = 0
     in_always = False
     in_assign = False
     opened = False
@@ -162,10 +162,13 @@ def candidates(path):
         code, _ = split_comment(text)
         stripped = code.strip()
 
-        if stripped.startswith("`ifndef SYNTHESIS"):
-            in_assertions = True
-        if in_assertions:
-            in_assertions = not stripped.startswith("`endif")
+        # Assertion sections may nest blocks of their own (`ifndef FORMAL).
+        if stripped.startswith("`ifndef SYNTHESIS") or (
+            assertion_depth and stripped.startswith(("`ifdef", "`ifndef"))
+        ):
+            assertion_depth += 1
+        if assertion_depth:
+            assertion_depth -= stripped.startswith("`endif")
             continue
 
         logic_line = False
