@@ -77,7 +77,7 @@ formal:
 # Each row of the mutant table is applied to a copy of the committed RTL and
 # run against its own test on the small build.
 mutants:
-	$(PYTHON) dv/mutants/run.py --build small --seed 1 --work-dir $(abspath $(WORK_DIR))/mutants
+	$(PYTHON) dv/mutants/run.py --build small --seed 1 --jobs 4 --work-dir $(abspath $(WORK_DIR))/mutants
 
 clean:
 	rm -rf $(WORK_DIR)

@@ -30,13 +30,9 @@ def main():
     archive = subprocess.run(["git", "-C", str(ROOT), "archive", "HEAD", "rtl"],
                              capture_output=True, check=True).stdout
     subprocess.run(["tar", "-x", "-C", str(folder)], input=archive, check=True)
-    (folder / "rtl").rename(folder / "gold")
-    shutil.copytree(folder / "gold", folder / "gate")
-    if not run.apply(rows[args.id], folder / "gate"):
-        sys.exit(f"{args.id}: line gone")
-    shutil.copy(config, folder / "proof.eqy")
-    result = subprocess.run(["eqy", "-f", "proof.eqy"], cwd=folder)
-    sys.exit(result.returncode)
+    result = run.prove(rows[args.id], folder / "proof", folder / "rtl")
+    print(f"{args.id}: {result} (see {folder / 'proof' / 'eqy.log'})")
+    sys.exit(0 if result == "equivalent" else 1)
 
 
 if __name__ == "__main__":

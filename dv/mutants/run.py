@@ -10,7 +10,9 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+EQY_DIR = ROOT / "dv" / "mutants" / "eqy"
 KNOWN_ISSUES = ROOT / "dv" / "tests" / "known_issues.txt"
+PROOF_TIMEOUT = 1800
 
 
 def make(target, log, **variables):
@@ -41,6 +43,32 @@ def apply(row, rtl_copy):
     return True
 
 
+def prove(row, folder, clean):
+    """Prove a row equivalent to the clean RTL with eqy and the row's configuration."""
+    config = EQY_DIR / f"{row['id']}.eqy"
+    if not config.is_file():
+        return "no-proof"
+    shutil.rmtree(folder, ignore_errors=True)
+    folder.mkdir(parents=True)
+    shutil.copytree(clean, folder / "gold")
+    shutil.copytree(clean, folder / "gate")
+    if not apply(row, folder / "gate"):
+        return "line-gone"
+    shutil.copy(config, folder / "proof.eqy")
+    log = folder / "eqy.log"
+    with log.open("w") as stream:
+        try:
+            result = subprocess.run(["eqy", "-f", "proof.eqy"], cwd=folder, stdout=stream,
+                                    stderr=subprocess.STDOUT, timeout=PROOF_TIMEOUT)
+        except subprocess.TimeoutExpired:
+            return "unproved"
+    # Anything short of a full proof, a time-out or an undecided partition
+    # included, leaves the row unproved.
+    if result.returncode == 0 and "DONE (PASS, rc=0)" in log.read_text():
+        return "equivalent"
+    return "unproved"
+
+
 def run_mutant(row, args, baseline):
     folder = args.work_dir / row["id"]
     shutil.rmtree(folder, ignore_errors=True)
@@ -51,7 +79,7 @@ def run_mutant(row, args, baseline):
     if row["test"].startswith("waived"):
         result = "waived"
     elif row["test"].startswith("equivalent"):
-        result = "equivalent"
+        result = prove(row, folder / "proof", args.clean)
     elif not apply(row, rtl_copy):
         result = "line-gone"
     elif not baseline[row["test"]]:
