@@ -470,13 +470,15 @@ module tb_axi_master
         end
       end
       begin : stream_b
+        // The W branch writes the shared taken at the same rising edge, so B keeps its own.
+        logic b_taken;
         b_ready_q <= 1'b1;
         while (rst_ni && (!traffic_stop || bursts_done < bursts_out)) begin
           @(negedge clk_i);
-          taken = rsp_i.b_valid;
-          if (taken && rsp_i.b.resp != RESP_OKAY) report($sformatf("stream B got %s", rsp_i.b.resp.name()));
+          b_taken = rsp_i.b_valid;
+          if (b_taken && rsp_i.b.resp != RESP_OKAY) report($sformatf("stream B got %s", rsp_i.b.resp.name()));
           @(posedge clk_i);
-          if (taken && rst_ni) bursts_done++;
+          if (b_taken && rst_ni) bursts_done++;
         end
         b_ready_q <= 1'b0;
       end
