@@ -72,24 +72,31 @@ def source_lists(rtl_dir):
     return ['-F', str(rtl_dir / 'sy_dsp.f'), '-F', str(rtl_dir / 'sim.f'), '-F', str(TB_LIST)]
 
 
+COVER_LIST = ROOT / 'dv' / 'coverage' / 'cover.f'
+
+
 class Verilator:
     """One executable per build, compiled on first use."""
 
-    def __init__(self, rtl_dir, work_dir):
+    def __init__(self, rtl_dir, work_dir, jobs=4, coverage=False):
         self.rtl_dir = rtl_dir
         self.work_dir = work_dir
+        self.jobs = jobs
+        self.coverage = coverage
         self.lock = threading.Lock()
         self.built = {}
 
     def executable(self, build, overrides):
         with self.lock:
             if build not in self.built:
-                folder = self.work_dir / build / 'verilator'
+                folder = self.work_dir / build / ('verilator-coverage' if self.coverage else 'verilator')
                 folder.mkdir(parents=True, exist_ok=True)
                 command = ['verilator', '--binary', '--timing', '--assert', '--timescale', '1ns/1ps',
                            '-Wno-fatal', '-Wno-lint', '-Wno-style', '--top-module', 'tb_top',
-                           '-Mdir', str(folder), '-o', 'tb_top', '-j', str(os.cpu_count() or 2)]
+                           '-Mdir', str(folder), '-o', 'tb_top', '-j', str(self.jobs)]
                 command += overrides + source_lists(self.rtl_dir)
+                if self.coverage:
+                    command += ['--coverage-line', '--coverage-user', '-F', str(COVER_LIST)]
                 log = folder / 'build.log'
                 with log.open('w') as stream:
                     stream.write(shlex.join(command) + '\n')
@@ -111,12 +118,13 @@ def simulate(sim, verilator, case_dir, build, overrides, seed, plusargs, rtl_dir
              random_init=False):
     log = case_dir / 'sim.log'
     if sim == 'verilator':
-        if random_init:
-            return False, 'no random initial state with Verilator'
         executable = verilator.executable(build, overrides)
         if executable is None:
             return False, 'testbench did not build'
         command = [str(executable), f'+verilator+seed+{seed}', '+verilator+error+limit+100']
+        # Random initial values reach the testbench too, which sets what it reads.
+        if random_init:
+            command.append('+verilator+rand+reset+2')
         command += plusargs
     else:
         command = shlex.split(sim) + ['--top', 'tb_top', '--seed', str(seed)]
@@ -198,7 +206,7 @@ def run_case(name, build, seed, args, verilator):
     # simulation
     rtl_log = case_dir / 'rtl.log'
     dump = case_dir / 'dtcm_out.hex'
-    for stale in (rtl_log, dump):
+    for stale in (rtl_log, dump, case_dir / 'coverage.dat'):
         stale.unlink(missing_ok=True)
     plusargs = ['+itcm=itcm.hex', '+dtcm=dtcm.hex', '+log=rtl.log', '+dump=dtcm_out.hex',
                 f'+stop_pc={stop:x}', f'+boot_addr={case.boot:x}', f'+seed={seed}',
@@ -305,6 +313,9 @@ def main():
     parser.add_argument('--model-only', action='store_true',
                         help='check the programs on the model alone, without simulating')
     parser.add_argument('--list', action='store_true')
+    parser.add_argument('--coverage', action='store_true',
+                        help='with --sim verilator, build with line, branch and user coverage '
+                        'and leave coverage.dat in each case folder')
     args = parser.parse_args()
 
     names = test_names()
@@ -321,7 +332,7 @@ def main():
     args.work_dir = args.work_dir.resolve()
     if not args.model_only:
         args.sim = simulator_command(args.sim)
-    verilator = Verilator(args.rtl_dir, args.work_dir)
+    verilator = Verilator(args.rtl_dir, args.work_dir, max(1, args.jobs), args.coverage)
     issues = known_issues()
 
     runs = [(name, build, seed) for build in builds for name in tests for seed in seeds]
