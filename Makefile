@@ -23,7 +23,7 @@ export SIM SIM_FLAGS SIM_RANDOM_INIT $(addprefix PARAMS_,$(BUILDS))
 LINT_TARGETS := $(addprefix lint-,$(BUILDS))
 ELAB_TARGETS := $(addprefix elab-,$(BUILDS))
 
-.PHONY: lint elab unit test random mutants synth clean $(LINT_TARGETS) $(ELAB_TARGETS)
+.PHONY: lint elab unit test random coverage mutants synth clean $(LINT_TARGETS) $(ELAB_TARGETS)
 
 # LINT
 lint: $(addprefix lint-,$(BUILD))
@@ -65,6 +65,26 @@ unit:
 # RANDOM PROGRAMS
 random:
 	$(PYTHON) dv/run_tests.py --rtl-dir $(RTL_DIR) --work-dir $(WORK_DIR)/random --builds "$(BUILD)" --seeds "$(RANDOM_SEEDS)" --tests random_prog
+
+# COVERAGE
+# Verilator runs the suite and the random programs with line, branch and user
+# coverage, and the report fails below either threshold or on a missed cover point.
+COVERAGE_BUILDS ?= small large
+COVERAGE_JOBS ?= 4
+COVERAGE_LINE_MIN := 90
+COVERAGE_BRANCH_MIN := 90
+COVERAGE_DIR := $(abspath $(WORK_DIR))/coverage
+COVERAGE_RUN := $(PYTHON) dv/run_tests.py --sim verilator --coverage --jobs $(COVERAGE_JOBS) \
+  --rtl-dir $(RTL_DIR) --work-dir $(COVERAGE_DIR) --builds "$(COVERAGE_BUILDS)"
+
+coverage:
+	rm -rf $(COVERAGE_DIR)
+	status=0; \
+	$(COVERAGE_RUN) --seeds "$(SEED)" || status=1; \
+	$(COVERAGE_RUN) --seeds "$(RANDOM_SEEDS)" --tests random_prog || status=1; \
+	$(PYTHON) dv/coverage/report.py --work-dir $(COVERAGE_DIR) --builds "$(COVERAGE_BUILDS)" \
+	  --rtl-dir $(RTL_DIR) --line-min $(COVERAGE_LINE_MIN) --branch-min $(COVERAGE_BRANCH_MIN) || status=1; \
+	exit $$status
 
 # MUTANTS
 # Each row of the mutant table is applied to a copy of the committed RTL and
