@@ -13,16 +13,15 @@ ROOT = Path(__file__).resolve().parents[2]
 
 def main():
     parser = argparse.ArgumentParser(
-        description="Prove a mutant equivalent to the committed RTL with eqy and dv/mutants/eqy/<id>.eqy."
+        description="Prove a mutant equivalent to the committed RTL with eqy/<id>.eqy or reset/<id>.ini."
     )
     parser.add_argument("id")
     parser.add_argument("--work-dir", type=Path, default=ROOT / "build" / "prove")
     args = parser.parse_args()
 
-    config = ROOT / "dv" / "mutants" / "eqy" / f"{args.id}.eqy"
     rows = {row["id"]: row for row in csv.DictReader(run.TABLE.open(newline=""), delimiter="\t")}
-    if args.id not in rows or not config.is_file():
-        sys.exit(f"no row or no eqy config for {args.id}")
+    if args.id not in rows:
+        sys.exit(f"no row {args.id}")
 
     folder = (args.work_dir / args.id).resolve()
     shutil.rmtree(folder, ignore_errors=True)
@@ -31,7 +30,7 @@ def main():
                              capture_output=True, check=True).stdout
     subprocess.run(["tar", "-x", "-C", str(folder)], input=archive, check=True)
     result = run.prove(rows[args.id], folder / "proof", folder / "rtl")
-    print(f"{args.id}: {result} (see {folder / 'proof' / 'eqy.log'})")
+    print(f"{args.id}: {result} (see {folder / 'proof'})")
     sys.exit(0 if result == "equivalent" else 1)
 
 

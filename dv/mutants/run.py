@@ -8,9 +8,12 @@ import subprocess
 import sys
 from pathlib import Path
 
+import reset_proof
+
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 EQY_DIR = ROOT / "dv" / "mutants" / "eqy"
+RESET_DIR = ROOT / "dv" / "mutants" / "reset"
 KNOWN_ISSUES = ROOT / "dv" / "tests" / "known_issues.txt"
 PROOF_TIMEOUT = 1800
 
@@ -44,9 +47,10 @@ def apply(row, rtl_copy):
 
 
 def prove(row, folder, clean):
-    """Prove a row equivalent to the clean RTL with eqy and the row's configuration."""
+    """Prove a row equivalent to the clean RTL with eqy, or from reset, by the row's configuration."""
     config = EQY_DIR / f"{row['id']}.eqy"
-    if not config.is_file():
+    reset_config = RESET_DIR / f"{row['id']}.ini"
+    if not config.is_file() and not reset_config.is_file():
         return "no-proof"
     shutil.rmtree(folder, ignore_errors=True)
     folder.mkdir(parents=True)
@@ -54,6 +58,8 @@ def prove(row, folder, clean):
     shutil.copytree(clean, folder / "gate")
     if not apply(row, folder / "gate"):
         return "line-gone"
+    if not config.is_file():
+        return "equivalent" if reset_proof.prove(folder, reset_config, PROOF_TIMEOUT) else "unproved"
     shutil.copy(config, folder / "proof.eqy")
     log = folder / "eqy.log"
     with log.open("w") as stream:
