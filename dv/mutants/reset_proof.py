@@ -66,9 +66,14 @@ def harness(ports, flops, register, matters):
     condition = re.sub(r"\b([A-Za-z_]\w*)\b",
                        lambda match: escaped("gold." + match.group(1))
                        if "gold." + match.group(1) in ports else match.group(1), matters)
+    # The mutated register holds its own reset value in every reset and in the
+    # cycle after it, so its pair is compared only once reset has been off for
+    # a cycle.
     lines += [
         "  reg first = 1'b1;",
+        "  reg settled = 1'b0;",
         f"  always @(posedge {escaped('in_clk_i')}) first <= 1'b0;",
+        f"  always @(posedge {escaped('in_clk_i')}) settled <= {escaped('in_rst_ni')};",
         "  always @* begin",
         "    if (first) begin",
         f"      assume (!{escaped('in_rst_ni')});",
@@ -77,7 +82,8 @@ def harness(ports, flops, register, matters):
         f"      assert ({same});",
         "    end",
         f"    assert (!{escaped('trigger')});",
-        f"    if (!first && ({condition})) assert ({escaped('gold.' + register)} == {escaped('gate.' + register)});",
+        f"    if (!first && settled && {escaped('in_rst_ni')} && ({condition}))",
+        f"      assert ({escaped('gold.' + register)} == {escaped('gate.' + register)});",
         "  end",
         "endmodule",
     ]
