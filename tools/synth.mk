@@ -1,9 +1,9 @@
 FLOW_HOME ?= /opt/orfs/flow
 
 # SYNTHESIS
-# The small build is synthesized whole. The large build goes unit by unit, each
-# unit as top with the large parameters that it declares.
-SYNTH_WHOLE_BUILD := small
+# Both builds are synthesized whole. The large build also goes unit by unit,
+# each unit as top with the large parameters that it declares.
+SYNTH_WHOLE_BUILDS := small large
 SYNTH_UNIT_BUILD := large
 SYNTH_UNITS := sy_fetch sy_dispatch sy_scalar_rf sy_pred_rf sy_salu sy_branch \
                sy_sls sy_vcap sy_ctrl sy_vq sy_vissue sy_valu sy_vperm sy_vmac \
@@ -26,7 +26,7 @@ SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_MACRO_LIBS = $(addprefix $(SYNTH_LIB_DIR)/,$(addsuffix .lib,$(MACROS)))
 SYNTH_LIBS = $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)
 
-SYNTH_RUN_DIRS := $(SYNTH_DIR)/$(SYNTH_WHOLE_BUILD)/$(TOP) \
+SYNTH_RUN_DIRS := $(addsuffix /$(TOP),$(addprefix $(SYNTH_DIR)/,$(SYNTH_WHOLE_BUILDS))) \
                   $(addprefix $(SYNTH_DIR)/$(SYNTH_UNIT_BUILD)/,$(SYNTH_UNITS))
 SYNTH_RUNS := $(addsuffix /run.ok,$(SYNTH_RUN_DIRS))
 SYNTH_REPORT := $(SYNTH_DIR)/summary.txt
@@ -44,6 +44,7 @@ $(SYNTH_DIR)/%/run.ok: $(SYNTH_INPUTS)
 	@if $(GATESYN) tools/synth.tcl -top $(notdir $*) -out $(@D) -sdc $(SYNTH_SDC) \
 	    -list $(SYNTH_LIST) -params "$(patsubst -G%,%,$(PARAMS_$(patsubst %/,%,$(dir $*))))" \
 	    -libs "$(SYNTH_LIBS)" -dont_use "$(SYNTH_DONT_USE)" -threads $(SYNTH_THREADS) \
+	    $(if $(filter $*,$(SYNTH_STAGED)),-stages $(@D)/stages) \
 	    > $(@D)/run.log 2>&1; then touch $@; else grep -m 3 '^ERROR' $(@D)/run.log || true; fi
 
 $(SYNTH_REPORT): $(SYNTH_RUNS)

@@ -1,5 +1,5 @@
 # ARGUMENTS
-array set option {-params {} -dont_use {} -threads 1}
+array set option {-params {} -dont_use {} -threads 1 -stages {}}
 foreach {name value} $argv {
   set option($name) $value
 }
@@ -94,7 +94,12 @@ read_rtl {*}$read_options $sources
 set_design_rules -same_polarity
 read_sdc -read_dir [file dirname [file normalize $option(-sdc)]] $option(-sdc)
 
-synthesize
+# The stages guide the equivalence checker and leave the netlist unchanged.
+if {$option(-stages) ne {}} {
+  synthesize -stages $option(-stages)
+} else {
+  synthesize
+}
 
 # REPORTS
 set channel [open [file join $out parameters.txt] w]
