@@ -19,3 +19,5 @@ ELAB_CMD = $(GATESYN) lint --top $(TOP) --rules chip --no-latches \
            $(addprefix --ours ,$(MACRO_MODELS)) $(addprefix --blackbox ,$(MACROS))
 
 include tools/synth.mk
+include tools/pnr.mk
+include tools/equiv.mk
