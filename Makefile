@@ -23,7 +23,7 @@ export SIM SIM_FLAGS SIM_RANDOM_INIT $(addprefix PARAMS_,$(BUILDS))
 LINT_TARGETS := $(addprefix lint-,$(BUILDS))
 ELAB_TARGETS := $(addprefix elab-,$(BUILDS))
 
-.PHONY: lint elab unit test random mutants synth clean $(LINT_TARGETS) $(ELAB_TARGETS)
+.PHONY: lint elab unit test random mutants synth pnr equiv gates clean $(LINT_TARGETS) $(ELAB_TARGETS)
 
 # LINT
 lint: $(addprefix lint-,$(BUILD))
@@ -41,6 +41,49 @@ $(ELAB_TARGETS): elab-%:
 
 # SYNTHESIS
 synth: $(SYNTH_REPORT)
+
+# LAYOUT
+# The small build is laid out whole and the large build unit by unit. A large
+# unit past 40,000 cells is laid out by its submodules (fetch) or with narrower
+# vectors, as the build names below say.
+PARAMS_large-v256 := $(patsubst -GVLEN=%,-GVLEN=256,$(PARAMS_large))
+PARAMS_large-v128 := $(patsubst -GVLEN=%,-GVLEN=128,$(PARAMS_large))
+PARAMS_large-i4 := $(patsubst -GISSUE_W=%,-GISSUE_W=4,$(PARAMS_large))
+PNR_BLOCKS := small/sy_dsp \
+              $(addprefix large/,sy_dispatch sy_scalar_rf sy_pred_rf sy_salu sy_branch sy_sls \
+                sy_vcap sy_ctrl sy_vq sy_dtcm sy_dma_slave sy_fetch_itcm sy_fetch_align) \
+              large-i4/sy_fetch_pa $(addprefix large-v256/,sy_valu sy_vperm) large-v128/sy_vmac
+PNR_REPORT := $(PNR_DIR)/summary.txt
+SYNTH_STAGED ?= $(PNR_BLOCKS)
+
+pnr: $(PNR_REPORT)
+
+.PHONY: $(PNR_REPORT)
+$(PNR_REPORT): $(addprefix $(PNR_DIR)/,$(addsuffix /flow.ok,$(PNR_BLOCKS)))
+	$(PYTHON) syn/pnr_summary.py --root $(PNR_DIR) --output $@ $(addprefix $(PNR_DIR)/,$(PNR_BLOCKS))
+
+# EQUIVALENCE
+equiv: $(addprefix $(EQUIV_DIR)/,$(addsuffix /equiv.ok,$(PNR_BLOCKS)))
+
+# NETLIST CHECKS
+# The synthesized small build runs the fir test beside an RTL copy, which
+# gives the commit monitor its trace, and leaves reset from an unknown state
+# with every control output known.
+GATES_DIR := $(abspath $(WORK_DIR))/gates
+GATES_NETLIST := $(SYNTH_DIR)/small/$(TOP)/$(TOP).v
+CELL_MODEL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+CELL_MODELS = $(wildcard $(CELL_MODEL_DIR)/*RVT*.v) $(CELL_MODEL_DIR)/empty.v
+
+gates: $(SYNTH_DIR)/small/$(TOP)/run.ok
+	$(PYTHON) dv/gates/make_twin.py --rtl-dir $(RTL_DIR) --netlist $(GATES_NETLIST) \
+	  --cell-models $(CELL_MODELS) --out $(GATES_DIR)/rtl
+	$(PYTHON) dv/run_tests.py --rtl-dir $(GATES_DIR)/rtl --work-dir $(GATES_DIR)/test \
+	  --builds small --seeds 1 --tests fir --jobs 1
+	cd $(GATES_DIR) && $(SIM) $(SIM_FLAGS) +incdir+$(CURDIR)/rtl/pkg $(CURDIR)/rtl/pkg/sy_pkg.sv \
+	  $(CURDIR)/rtl/pkg/sy_axi_pkg.sv -F $(CURDIR)/$(RTL_DIR)/sim.f $(CELL_MODELS) \
+	  $(abspath $(GATES_NETLIST)) $(CURDIR)/dv/gates/tb_reset_x.sv $(SIM_TOP) tb_reset_x $(SIM_SEED) 1 \
+	  > $(GATES_DIR)/reset_x.log 2>&1 || (tail -n 5 $(GATES_DIR)/reset_x.log; exit 1)
+	grep -q 'tb: PASSED' $(GATES_DIR)/reset_x.log
 
 # TESTS
 test:
