@@ -27,15 +27,9 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
-# Units whose ports need more edge than their cells give, at two pins a
-# track, get pins on every track and a sparser core.
-PIN_BOUND_BLOCKS = sy_branch sy_fetch_align
-ifneq ($(filter $(DESIGN_NAME),$(PIN_BOUND_BLOCKS)),)
-export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
-export CORE_UTILIZATION = 20
-endif
-
 # HOOKS
+# Pin-bound units get a larger core than their cells ask for.
+export PRE_FLOORPLAN_TCL = $(dir $(DESIGN_CONFIG))floorplan_size.tcl
 # Reset recovery and removal are timed from the clock tree on, once placement
 # has buffered the reset net.
 export PRE_CTS_TCL = $(dir $(DESIGN_CONFIG))reset_timing.tcl
