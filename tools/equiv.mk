@@ -3,7 +3,8 @@ EQCHECK ?= eqcheck
 # EQUIVALENCE
 # Each routed netlist is proved against a reference written from the RTL, with
 # the stages of its synthesis run as hints. The checker refuses inputs in its
-# working folder, so they lie one folder below it.
+# working folder, so they lie one folder below it. A unit without registers
+# has no clock, and naming one is refused.
 EQUIV_DIR := $(WORK_DIR)/equiv
 EQUIV_THREADS ?= 4
 EQUIV_WALL ?= 3600
@@ -30,11 +31,11 @@ $(EQUIV_DIR)/%/equiv.ok: $(PNR_DIR)/%/flow.ok
 	  "mode: replace" \
 	  "golden_x: free" \
 	  "coarse_cells: true" \
-	  "clock: ['clk_i']" \
 	  "hints: ['$(abspath $(SYNTH_DIR)/$*/stages)']" \
 	  "threads: $(EQUIV_THREADS)" \
 	  "budget_wall_s: $(EQUIV_WALL)" \
 	  "report_json: 'report.json'" \
 	  > $(@D)/job.yaml
+	@if grep -q '^ *input clk_i;' $(@D)/in/net.v; then echo "clock: ['clk_i']" >> $(@D)/job.yaml; fi
 	@cd $(@D) && if $(EQCHECK) --config job.yaml > eqcheck.log 2>&1; then touch equiv.ok; \
 	  else echo "equivalence: $* failed, exit $$?"; tail -n 3 eqcheck.log; fi
