@@ -53,7 +53,9 @@ def parse_slack(path):
         match = ENDPOINT_LINE.match(text)
         if not match:
             raise ReportError(f"{path.name}: unparsed line '{line}'")
-        slack = float(match.group(4))
+        # A slack printed as -0.0 was negative before rounding.
+        text_slack = match.group(4)
+        slack = -1e-9 if text_slack.startswith("-") and float(text_slack) == 0 else float(text_slack)
         worst = slack if worst is None else min(worst, slack)
     if sections == 0:
         raise ReportError(f"{path.name} holds no path group")
@@ -108,7 +110,9 @@ def summarize(run, root):
 
 
 def slack_text(value):
-    return "-" if value is None else f"{value:.1f}"
+    if value is None:
+        return "-"
+    return "-0.0" if -0.05 < value < 0 else f"{value:.1f}"
 
 
 def format_rows(rows):
