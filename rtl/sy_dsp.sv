@@ -245,19 +245,6 @@ module sy_dsp
     end
   end
 
-  function automatic logic [XLEN-1:0] new_value(input logic [XLEN-1:0] plain,
-                                                input logic [MAX_SALU-1:0] cand,
-                                                input salu_res_t [MAX_SALU-1:0] res);
-    logic [XLEN-1:0] value;
-    value = plain;
-    for (int unsigned k = 0; k < MAX_SALU; k++) begin
-      if (cand[k] && res[k].pass && res[k].wr_reg) begin
-        value = res[k].data;
-      end
-    end
-    return value;
-  endfunction
-
   vop_t            vop          [NUM_SLOTS];
   logic [XLEN-1:0] s0_value     [NUM_SLOTS];
   logic [XLEN-1:0] ctl_ra_value;
@@ -269,14 +256,14 @@ module sy_dsp
   end
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_s0_value
-    assign s0_value[s] = vop[s].s0_new ? new_value(
-        regs[vop[s].s0_reg], vop[s].s0_cand, salu_res_all
-    ) : regs[vop[s].s0_reg];
+    assign s0_value[s] = new_value(
+        vop[s].s0_new, regs[vop[s].s0_reg], vop[s].s0_cand, salu_res_all
+    );
   end
 
-  assign ctl_ra_value = ex_pkt.ctl.ra_new ? new_value(
-      regs[ex_pkt.ctl.ra], ex_pkt.ctl.ra_cand, salu_res_all
-  ) : regs[ex_pkt.ctl.ra];
+  assign ctl_ra_value = new_value(
+      ex_pkt.ctl.ra_new, regs[ex_pkt.ctl.ra], ex_pkt.ctl.ra_cand, salu_res_all
+  );
 
   // CONTROL UNIT
   logic                 ctl_pass;
@@ -354,8 +341,7 @@ module sy_dsp
 
   sy_sls #(
       .VLEN      (VLEN),
-      .DTCM_BYTES(DTCM_BYTES),
-      .N_SALU    (N_SALU)
+      .DTCM_BYTES(DTCM_BYTES)
   ) u_sls (
       .clk_i       (clk_i),
       .rst_ni      (rst_n),
@@ -365,7 +351,7 @@ module sy_dsp
       .regs_i      (regs),
       .preds_i     (preds),
       .preds_new_i (preds_new),
-      .salu_res_i  (salu_res),
+      .salu_res_i  (salu_res_all),
       .commit_i    (commit),
       .redirect_i  (redirect),
       .others_ok_i (others_ok),

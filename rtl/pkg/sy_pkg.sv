@@ -555,4 +555,21 @@ package sy_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // A .new source takes the data of a passing SALU candidate that writes a
+  // register. The collision check makes two such candidates an exception.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [XLEN-1:0] new_value(input logic is_new, input logic [XLEN-1:0] plain,
+                                                input logic [MAX_SALU-1:0] cand,
+                                                input salu_res_t [MAX_SALU-1:0] res);
+    logic [XLEN-1:0] value;
+    value = plain;
+    for (int unsigned k = 0; k < MAX_SALU; k++) begin
+      if (is_new && cand[k] && res[k].pass && res[k].wr_reg) begin
+        value = res[k].data;
+      end
+    end
+    return value;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
 endpackage

@@ -5,8 +5,7 @@ module sy_sls
   import sy_pkg::*;
 #(
     parameter int unsigned VLEN       = 128,
-    parameter int unsigned DTCM_BYTES = 65536,
-    parameter int unsigned N_SALU     = 1
+    parameter int unsigned DTCM_BYTES = 65536
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -16,7 +15,7 @@ module sy_sls
     input logic [XLEN-1:0] regs_i[NUM_SREGS],
     input logic [NUM_PREDS-1:0] preds_i,
     input logic [NUM_PREDS-1:0] preds_new_i,
-    input salu_res_t salu_res_i[N_SALU],
+    input salu_res_t [MAX_SALU-1:0] salu_res_i,
     input logic commit_i,
     // verilator lint_off UNUSEDSIGNAL
     // Only the flush flag matters here, fetch uses the rest.
@@ -113,15 +112,7 @@ module sy_sls
 
   assign to_dtcm = addr[XLEN-1:DTCM_AW] == '0;
 
-  // The store data takes the .new value of a passing SALU candidate.
-  always_comb begin
-    store_value = regs_i[op_i.rs];
-    for (int k = 0; k < N_SALU; k++) begin
-      if (op_i.rs_new && op_i.rs_cand[k] && salu_res_i[k].pass && salu_res_i[k].wr_reg) begin
-        store_value = salu_res_i[k].data;
-      end
-    end
-  end
+  assign store_value = new_value(op_i.rs_new, regs_i[op_i.rs], op_i.rs_cand, salu_res_i);
 
   always_comb begin
     unique case (op_i.size)
