@@ -45,6 +45,14 @@ module sy_dsp
   localparam int unsigned WP_VINC = N_SALU + 2;
   localparam int unsigned WP_SLD = N_SALU + 4;
 
+  // scalar register read ports, SALU k reading a on port k and b on N_SALU + k
+  localparam int unsigned RP_CTL = 2 * N_SALU;
+  localparam int unsigned RP_SLS_A = 2 * N_SALU + 1;
+  localparam int unsigned RP_SLS_S = 2 * N_SALU + 2;
+  localparam int unsigned RP_S0 = 2 * N_SALU + 3;
+  localparam int unsigned RP_S1 = RP_S0 + NUM_SLOTS;
+  localparam int unsigned N_SREG_RD = RP_S1 + NUM_SLOTS;
+
   // TRACE
   // The testbench reads these hierarchically and no port depends on them.
   // verilator lint_off UNUSEDSIGNAL
@@ -171,16 +179,35 @@ module sy_dsp
   sreg_wr_t                 sreg_wr   [N_SREG_WR];
   pred_wr_t                 pred_wr   [N_PRED_WR];
   logic     [     XLEN-1:0] regs      [NUM_SREGS];
+  logic     [NUM_SREGS-1:0] rd_sel    [N_SREG_RD];
+  logic     [     XLEN-1:0] rd_data   [N_SREG_RD];
   logic     [NUM_PREDS-1:0] preds;
   logic     [NUM_PREDS-1:0] preds_new;
 
+  always_comb begin
+    for (int unsigned k = 0; k < N_SALU; k++) begin
+      rd_sel[k] = ex_pkt.rd_sel.salu_a[k];
+      rd_sel[N_SALU+k] = ex_pkt.rd_sel.salu_b[k];
+    end
+    rd_sel[RP_CTL]   = ex_pkt.rd_sel.ctl_a;
+    rd_sel[RP_SLS_A] = ex_pkt.rd_sel.sls_a;
+    rd_sel[RP_SLS_S] = ex_pkt.rd_sel.sls_s;
+    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+      rd_sel[RP_S0+s] = ex_pkt.rd_sel.vop_s0[s];
+      rd_sel[RP_S1+s] = ex_pkt.rd_sel.vop_s1[s];
+    end
+  end
+
   sy_scalar_rf #(
-      .N_WR(N_SREG_WR)
+      .N_WR(N_SREG_WR),
+      .N_RD(N_SREG_RD)
   ) u_scalar_rf (
-      .clk_i (clk_i),
-      .rst_ni(rst_n),
-      .wr_i  (sreg_wr),
-      .regs_o(regs)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_n),
+      .wr_i     (sreg_wr),
+      .rd_sel_i (rd_sel),
+      .rd_data_o(rd_data),
+      .regs_o   (regs)
   );
 
   sy_pred_rf #(
@@ -201,7 +228,8 @@ module sy_dsp
   for (genvar k = 0; k < N_SALU; k++) begin : g_salu
     sy_salu u_salu (
         .op_i        (ex_pkt.salu[k]),
-        .regs_i      (regs),
+        .ra_value_i  (rd_data[k]),
+        .rb_value_i  (rd_data[N_SALU+k]),
         .preds_i     (preds),
         .preds_new_i (preds_new),
         .res_o       (salu_res[k]),
@@ -247,6 +275,7 @@ module sy_dsp
 
   vop_t            vop          [NUM_SLOTS];
   logic [XLEN-1:0] s0_value     [NUM_SLOTS];
+  logic [XLEN-1:0] s1_value     [NUM_SLOTS];
   logic [XLEN-1:0] ctl_ra_value;
 
   assign vop[0] = ex_pkt.valu;
@@ -256,13 +285,12 @@ module sy_dsp
   end
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_s0_value
-    assign s0_value[s] = new_value(
-        vop[s].s0_new, regs[vop[s].s0_reg], vop[s].s0_cand, salu_res_all
-    );
+    assign s0_value[s] = new_value(vop[s].s0_new, rd_data[RP_S0+s], vop[s].s0_cand, salu_res_all);
+    assign s1_value[s] = rd_data[RP_S1+s];
   end
 
   assign ctl_ra_value = new_value(
-      ex_pkt.ctl.ra_new, regs[ex_pkt.ctl.ra], ex_pkt.ctl.ra_cand, salu_res_all
+      ex_pkt.ctl.ra_new, rd_data[RP_CTL], ex_pkt.ctl.ra_cand, salu_res_all
   );
 
   // CONTROL UNIT
@@ -348,7 +376,8 @@ module sy_dsp
       .op_i        (ex_pkt.sls),
       .seq_i       (ex_pkt.seq),
       .ex_valid_i  (ex_valid),
-      .regs_i      (regs),
+      .base_i      (rd_data[RP_SLS_A]),
+      .rs_value_i  (rd_data[RP_SLS_S]),
       .preds_i     (preds),
       .preds_new_i (preds_new),
       .salu_res_i  (salu_res_all),
@@ -390,8 +419,8 @@ module sy_dsp
       .valu_i     (ex_pkt.valu),
       .vmac_i     (ex_pkt.vmac),
       .vls_i      (ex_pkt.vls),
-      .regs_i     (regs),
       .s0_value_i (s0_value),
+      .s1_value_i (s1_value),
       .preds_i    (preds),
       .preds_new_i(preds_new),
       .commit_i   (commit),

@@ -56,6 +56,10 @@ module sy_dispatch
     return NUM_PREDS'(1) << idx;
   endfunction
 
+  function automatic logic [NUM_SREGS-1:0] reg_bit(input logic [SREG_AW-1:0] idx);
+    return NUM_SREGS'(1) << idx;
+  endfunction
+
   fetch_pkt_t src_pkt[N_SRC];
   dec_pkt_t   dec_pkt[N_SRC];
 
@@ -95,6 +99,7 @@ module sy_dispatch
     logic       [MAX_SALU-1:0] salu_gnew;
     writer_t    [  N_WSRC-1:0] writer;
     coll_t                     coll;
+    rd_sel_t                   rd_sel;
 
     assign pkt = src_pkt[s];
 
@@ -240,6 +245,28 @@ module sy_dispatch
       end
     end
 
+    // READ SELECTS
+    // The EX1 read ports take one-hot selects, so that the register read
+    // starts from a flop and one AND-OR level rather than a 5-bit mux tree.
+    always_comb begin
+      rd_sel = '0;
+      for (int u = 0; u < MAX_SALU; u++) begin
+        rd_sel.salu_a[u] = reg_bit(salu[u].ra);
+        rd_sel.salu_b[u] = reg_bit(salu[u].rb);
+      end
+      rd_sel.ctl_a     = reg_bit(ctl.ra);
+      rd_sel.sls_a     = reg_bit(sls.ra);
+      rd_sel.sls_s     = reg_bit(sls.rs);
+      rd_sel.vop_s0[0] = reg_bit(valu.s0_reg);
+      rd_sel.vop_s1[0] = reg_bit(valu.s1_reg);
+      rd_sel.vop_s0[1] = reg_bit(vmac.s0_reg);
+      rd_sel.vop_s1[1] = reg_bit(vmac.s1_reg);
+      for (int u = 0; u < N_VLS; u++) begin
+        rd_sel.vop_s0[2+u] = reg_bit(vls[u].s0_reg);
+        rd_sel.vop_s1[2+u] = reg_bit(vls[u].s1_reg);
+      end
+    end
+
     // DECODED PACKET
     // An illegal packet leaves every op invalid, so no unit acts on it.
     always_comb begin
@@ -259,6 +286,7 @@ module sy_dispatch
       dec_pkt[s].vmac    = vmac;
       dec_pkt[s].vls     = vls;
       dec_pkt[s].coll    = coll;
+      dec_pkt[s].rd_sel  = rd_sel;
       if (dec_pkt[s].exc) begin
         for (int u = 0; u < MAX_SALU; u++) dec_pkt[s].salu[u].valid = 1'b0;
         for (int u = 0; u < N_VLS; u++) dec_pkt[s].vls[u].valid = 1'b0;
@@ -311,6 +339,27 @@ module sy_dispatch
 `ifndef SYNTHESIS
   localparam logic [MAX_ISSUE_W-1:0] SlotMask = MAX_ISSUE_W'((64'd1 << ISSUE_W) - 1);
 
+  // selects of the EX1 register against its index fields
+  logic rd_sel_match;
+
+  always_comb begin
+    rd_sel_match = ex_pkt_q.rd_sel.ctl_a == reg_bit(ex_pkt_q.ctl.ra);
+    rd_sel_match &= ex_pkt_q.rd_sel.sls_a == reg_bit(ex_pkt_q.sls.ra);
+    rd_sel_match &= ex_pkt_q.rd_sel.sls_s == reg_bit(ex_pkt_q.sls.rs);
+    rd_sel_match &= ex_pkt_q.rd_sel.vop_s0[0] == reg_bit(ex_pkt_q.valu.s0_reg);
+    rd_sel_match &= ex_pkt_q.rd_sel.vop_s1[0] == reg_bit(ex_pkt_q.valu.s1_reg);
+    rd_sel_match &= ex_pkt_q.rd_sel.vop_s0[1] == reg_bit(ex_pkt_q.vmac.s0_reg);
+    rd_sel_match &= ex_pkt_q.rd_sel.vop_s1[1] == reg_bit(ex_pkt_q.vmac.s1_reg);
+    for (int u = 0; u < N_SALU; u++) begin
+      rd_sel_match &= ex_pkt_q.rd_sel.salu_a[u] == reg_bit(ex_pkt_q.salu[u].ra);
+      rd_sel_match &= ex_pkt_q.rd_sel.salu_b[u] == reg_bit(ex_pkt_q.salu[u].rb);
+    end
+    for (int u = 0; u < N_VLS; u++) begin
+      rd_sel_match &= ex_pkt_q.rd_sel.vop_s0[2+u] == reg_bit(ex_pkt_q.vls[u].s0_reg);
+      rd_sel_match &= ex_pkt_q.rd_sel.vop_s1[2+u] == reg_bit(ex_pkt_q.vls[u].s1_reg);
+    end
+  end
+
   // verilator lint_off SYNCASYNCNET
   `SY_ASSERT_KNOWN(ex_valid_known, ex_pkt_q.valid)
   `SY_ASSERT_KNOWN(pkt_valid_known, pkt_i.valid)
@@ -321,6 +370,7 @@ module sy_dispatch
   `SY_ASSERT(vec_sums_current, redirect_i.valid && redirect_i.vec |-> vec_sums_q == vec_sums_d)
   `SY_ASSERT(stall_only_with_packet, ex_stall_i |-> ex_pkt_q.valid)
   `SY_ASSERT(stall_holds, ex_stall_i && !redirect_i.valid |=> $stable(ex_pkt_q))
+  `SY_ASSERT(rd_sel_current, ex_pkt_q.valid |-> rd_sel_match)
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -431,6 +431,17 @@ package sy_pkg;
   localparam int unsigned N_WSRC = 11;
   typedef logic [N_WSRC-1:0][N_WSRC-1:0] coll_t;  // [i][j], i < j: same destination
 
+  // one-hot scalar register read selects, decoded in DC for the EX1 read ports
+  typedef struct packed {
+    logic [MAX_SALU-1:0][NUM_SREGS-1:0] salu_a;
+    logic [MAX_SALU-1:0][NUM_SREGS-1:0] salu_b;
+    logic [NUM_SREGS-1:0]               ctl_a;
+    logic [NUM_SREGS-1:0]               sls_a;
+    logic [NUM_SREGS-1:0]               sls_s;
+    logic [2+N_VLS-1:0][NUM_SREGS-1:0]  vop_s0;  // VALU, VMAC, then the VLS slots
+    logic [2+N_VLS-1:0][NUM_SREGS-1:0]  vop_s1;
+  } rd_sel_t;
+
   // DECODE TO EX1
   typedef struct packed {
     logic                    valid;
@@ -448,6 +459,7 @@ package sy_pkg;
     vop_t                    vmac;
     vop_t [N_VLS-1:0]        vls;
     coll_t                   coll;
+    rd_sel_t                 rd_sel;
   } dec_pkt_t;
 
   // EX1 RESULTS

@@ -3,7 +3,8 @@ module sy_salu
   import sy_pkg::*;
 (
     input salu_op_t op_i,
-    input logic [XLEN-1:0] regs_i[NUM_SREGS],
+    input logic [XLEN-1:0] ra_value_i,
+    input logic [XLEN-1:0] rb_value_i,
     input logic [NUM_PREDS-1:0] preds_i,
     input logic [NUM_PREDS-1:0] preds_new_i,
     output salu_res_t res_o,
@@ -26,8 +27,8 @@ module sy_salu
   logic [XLEN-1:0] b;
   logic [SHAMT_W-1:0] shamt;
 
-  assign a = regs_i[op_i.ra];
-  assign b = op_i.b_imm ? op_i.imm : regs_i[op_i.rb];
+  assign a = ra_value_i;
+  assign b = op_i.b_imm ? op_i.imm : rb_value_i;
   assign shamt = b[SHAMT_W-1:0];
 
   // COMPARES

@@ -4,12 +4,15 @@
 module sy_scalar_rf
   import sy_pkg::*;
 #(
-    parameter int unsigned N_WR = 6
+    parameter int unsigned N_WR = 6,
+    parameter int unsigned N_RD = 13
 ) (
-    input  logic                clk_i,
-    input  logic                rst_ni,
-    input  sreg_wr_t            wr_i  [     N_WR],
-    output logic     [XLEN-1:0] regs_o[NUM_SREGS]
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  sreg_wr_t                 wr_i     [     N_WR],
+    input  logic     [NUM_SREGS-1:0] rd_sel_i [     N_RD],  // one-hot, or none
+    output logic     [     XLEN-1:0] rd_data_o[     N_RD],
+    output logic     [     XLEN-1:0] regs_o   [NUM_SREGS]
 );
 
   logic [NUM_SREGS-1:0][XLEN-1:0] regs_q;
@@ -78,11 +81,53 @@ module sy_scalar_rf
     assign regs_o[r] = regs_view[r];
   end
 
+  // READ PORTS
+  // A port reads the array and the write registers apart. The write port
+  // select is formed from flops alone, so a value in data_q passes one AND-OR
+  // level here, and a hit on a write register masks the array value.
+  logic [N_WR-1:0][NUM_SREGS-1:0] win_by_port;
+
+  always_comb begin
+    for (int unsigned port = 0; port < N_WR; port++) begin
+      for (int unsigned r = 0; r < NUM_SREGS; r++) begin
+        win_by_port[port][r] = win_q[r][port];
+      end
+    end
+  end
+
+  for (genvar i = 0; i < N_RD; i++) begin : g_rd_port
+    logic [N_WR-1:0] port_sel;
+    logic [XLEN-1:0] array_value;
+    logic [XLEN-1:0] port_value;
+
+    always_comb begin
+      for (int unsigned port = 0; port < N_WR; port++) begin
+        port_sel[port] = |(rd_sel_i[i] & win_by_port[port]);
+      end
+    end
+
+    always_comb begin
+      array_value = '0;
+      for (int unsigned r = 0; r < NUM_SREGS; r++) begin
+        array_value |= regs_q[r] & {XLEN{rd_sel_i[i][r]}};
+      end
+      port_value = '0;
+      for (int unsigned port = 0; port < N_WR; port++) begin
+        port_value |= data_q[port] & {XLEN{port_sel[port]}};
+      end
+    end
+
+    assign rd_data_o[i] = port_sel != '0 ? port_value : array_value;
+  end
+
   // ASSERTIONS
 `ifndef SYNTHESIS
   // verilator lint_off SYNCASYNCNET
   for (genvar r = 0; r < NUM_SREGS; r++) begin : g_check
     `SY_ASSERT(one_winner, $onehot0(win_q[r]) && keep_q[r] == (win_q[r] == '0))
+  end
+  for (genvar i = 0; i < N_RD; i++) begin : g_check_rd
+    `SY_ASSERT(rd_sel_onehot, $onehot0(rd_sel_i[i]))
   end
   // verilator lint_on SYNCASYNCNET
 `endif

@@ -12,7 +12,8 @@ module sy_sls
     input sls_op_t op_i,
     input logic [SEQ_W-1:0] seq_i,
     input logic ex_valid_i,
-    input logic [XLEN-1:0] regs_i[NUM_SREGS],
+    input logic [XLEN-1:0] base_i,  // register ra
+    input logic [XLEN-1:0] rs_value_i,  // register rs, before .new
     input logic [NUM_PREDS-1:0] preds_i,
     input logic [NUM_PREDS-1:0] preds_new_i,
     input salu_res_t [MAX_SALU-1:0] salu_res_i,
@@ -98,7 +99,7 @@ module sy_sls
 
   assign pass   = ex_valid_i && op_i.valid && guard_pass(op_i.guard, preds_i, preds_new_i);
   assign is_mem = op_i.fn != SL_VEXT;
-  assign base   = regs_i[op_i.ra];
+  assign base   = base_i;
   assign sum    = base + op_i.off;
   assign addr   = op_i.postinc ? base : sum;
 
@@ -112,7 +113,11 @@ module sy_sls
 
   assign to_dtcm = addr[XLEN-1:DTCM_AW] == '0;
 
-  assign store_value = new_value(op_i.rs_new, regs_i[op_i.rs], op_i.rs_cand, salu_res_i);
+  assign store_value = new_value(op_i.rs_new, rs_value_i, op_i.rs_cand, salu_res_i);
+
+  // The store register is read through its one-hot select instead.
+  logic unused_rs;
+  assign unused_rs = ^op_i.rs;
 
   always_comb begin
     unique case (op_i.size)

@@ -13,8 +13,8 @@ module sy_vcap
     input vop_t valu_i,
     input vop_t vmac_i,
     input vop_t [N_VLS-1:0] vls_i,
-    input logic [XLEN-1:0] regs_i[NUM_SREGS],
     input logic [XLEN-1:0] s0_value_i[NUM_SLOTS],  // s0 register with .new applied
+    input logic [XLEN-1:0] s1_value_i[NUM_SLOTS],
     input logic [NUM_PREDS-1:0] preds_i,
     input logic [NUM_PREDS-1:0] preds_new_i,
     input logic commit_i,
@@ -62,7 +62,7 @@ module sy_vcap
         captured[s].s0 = s0_value_i[s];
       end
       if (slot[s].s1_used) begin
-        captured[s].s1 = regs_i[slot[s].s1_reg];
+        captured[s].s1 = s1_value_i[s];
       end
     end
 
