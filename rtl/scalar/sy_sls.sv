@@ -92,6 +92,7 @@ module sy_sls
   logic [XLEN-1:0] addr;
   logic            misaligned;
   logic            to_dtcm;
+  logic            sum_to_dtcm;
   logic [XLEN-1:0] store_value;
   logic [XLEN-1:0] store_lanes;
   logic [     3:0] store_be;
@@ -111,7 +112,34 @@ module sy_sls
     endcase
   end
 
-  assign to_dtcm = addr[XLEN-1:DTCM_AW] == '0;
+  // DTCM RANGE
+  // The check does not wait for the full sum, because it decides the AXI hold
+  // and with it the commit. The offset is a short signed immediate, so the
+  // upper part of the sum is zero for one value of the upper base bits, set by
+  // the offset sign and the carry out of the lower part.
+  logic [XLEN-1:DTCM_AW] base_upper;
+  logic                  upper_zero;
+  logic                  upper_one;
+  logic                  upper_ones;
+  logic                  low_carry;
+  logic                  off_negative;
+
+  assign base_upper   = base[XLEN-1:DTCM_AW];
+  assign upper_zero   = base_upper == '0;
+  assign upper_one    = base_upper == (XLEN - DTCM_AW)'(1);
+  assign upper_ones   = base_upper == '1;
+  assign low_carry    = 1'(({1'b0, base[DTCM_AW-1:0]} + {1'b0, op_i.off[DTCM_AW-1:0]}) >> DTCM_AW);
+  assign off_negative = op_i.off[XLEN-1];
+
+  always_comb begin
+    if (low_carry) begin
+      sum_to_dtcm = off_negative ? upper_zero : upper_ones;
+    end else begin
+      sum_to_dtcm = off_negative ? upper_one : upper_zero;
+    end
+  end
+
+  assign to_dtcm = op_i.postinc ? upper_zero : sum_to_dtcm;
 
   assign store_value = new_value(op_i.rs_new, rs_value_i, op_i.rs_cand, salu_res_i);
 
@@ -172,9 +200,10 @@ module sy_sls
         AX_IDLE: begin
           if (axi_start) begin
             ax_state_q <= AX_WAIT;
-            ax_addr_q  <= addr;
-            ax_seq_q   <= seq_i;
           end
+          // taken in every idle cycle, so the late start enables only the state
+          ax_addr_q <= addr;
+          ax_seq_q  <= seq_i;
         end
         AX_WAIT: begin
           if (axi_done) begin
@@ -356,6 +385,9 @@ module sy_sls
   `SY_ASSERT(bank_wait_bound, ex2_stall |-> bank_wait_q < 3'd3)
   `SY_ASSERT_KNOWN(dtcm_gnt_known, dtcm_req_o.req && dtcm_gnt_i)
   `SY_ASSERT_KNOWN(ld_wr_known, ld_wr_o.we)
+  `SY_ASSERT(to_dtcm_exact, op_i.valid && is_mem |-> to_dtcm == (addr[XLEN-1:DTCM_AW] == '0))
+  `SY_ASSERT(off_short,
+             op_i.valid |-> op_i.off[XLEN-1:DTCM_AW] == {(XLEN - DTCM_AW) {off_negative}})
   // verilator lint_on SYNCASYNCNET
 `endif
 
