@@ -224,6 +224,8 @@ module sy_dsp
   salu_res_t [MAX_SALU-1:0] salu_res_all;
   logic      [  N_SALU-1:0] salu_plain_pass;
   logic      [  N_SALU-1:0] salu_pval;
+  logic      [MAX_SALU-1:0] cand_pass;
+  logic      [MAX_SALU-1:0] cand_pval;
 
   for (genvar k = 0; k < N_SALU; k++) begin : g_salu
     sy_salu u_salu (
@@ -231,13 +233,16 @@ module sy_dsp
         .ra_value_i  (rd_data[k]),
         .rb_value_i  (rd_data[N_SALU+k]),
         .preds_i     (preds),
-        .preds_new_i (preds_new),
+        .cand_pass_i (cand_pass),
+        .cand_pval_i (cand_pval),
         .res_o       (salu_res[k]),
         .plain_pass_o(salu_plain_pass[k]),
         .pval_o      (salu_pval[k])
     );
 
     assign salu_res_all[k] = salu_res[k];
+    assign cand_pass[k] = salu_plain_pass[k];
+    assign cand_pval[k] = salu_pval[k];
 
     always_comb begin
       sreg_wr[k] = '0;
@@ -257,13 +262,16 @@ module sy_dsp
 
   for (genvar k = N_SALU; k < MAX_SALU; k++) begin : g_no_salu
     assign salu_res_all[k] = '0;
+    assign cand_pass[k] = 1'b0;
+    assign cand_pval[k] = 1'b0;
   end
 
   // .NEW VALUES
   // The predicates after this packet's SALU writes come only from producers
   // whose own guard is not .new, so the guards that read them form no loop.
   // Destination fields come from the op rather than the result bundle, which
-  // also carries the .new-dependent pass bit.
+  // also carries the .new-dependent pass bit. Only the branch unit reads them
+  // here, and the other units take the candidates' results directly.
   always_comb begin
     preds_new = preds;
     for (int unsigned k = 0; k < N_SALU; k++) begin
@@ -379,7 +387,8 @@ module sy_dsp
       .base_i      (rd_data[RP_SLS_A]),
       .rs_value_i  (rd_data[RP_SLS_S]),
       .preds_i     (preds),
-      .preds_new_i (preds_new),
+      .cand_pass_i (cand_pass),
+      .cand_pval_i (cand_pval),
       .salu_res_i  (salu_res_all),
       .commit_i    (commit),
       .redirect_i  (redirect),
@@ -422,7 +431,8 @@ module sy_dsp
       .s0_value_i (s0_value),
       .s1_value_i (s1_value),
       .preds_i    (preds),
-      .preds_new_i(preds_new),
+      .cand_pass_i(cand_pass),
+      .cand_pval_i(cand_pval),
       .commit_i   (commit),
       .pass_o     (vop_pass),
       .has_vec_o  (has_vec),

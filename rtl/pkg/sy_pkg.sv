@@ -567,6 +567,22 @@ package sy_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // A .new guard takes the predicate result of its SALU candidate directly,
+  // which keeps the compare off the 8-way select of the updated predicates.
+  // The candidate's own guard is judged on the old predicates.
+  function automatic logic guard_pass_new(input guard_t g, input logic [NUM_PREDS-1:0] preds,
+                                          input logic [MAX_SALU-1:0] cand_pass,
+                                          input logic [MAX_SALU-1:0] cand_pval);
+    logic value;
+    value = preds[g.idx];
+    for (int unsigned k = 0; k < MAX_SALU; k++) begin
+      if (g.is_new && g.cand[k] && cand_pass[k]) begin
+        value = cand_pval[k];
+      end
+    end
+    return !g.en || (value ^ g.neg);
+  endfunction
+
   // A .new source takes the data of a passing SALU candidate that writes a
   // register. The collision check makes two such candidates an exception.
   /* verilator lint_off UNUSEDSIGNAL */

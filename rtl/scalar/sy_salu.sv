@@ -6,7 +6,8 @@ module sy_salu
     input logic [XLEN-1:0] ra_value_i,
     input logic [XLEN-1:0] rb_value_i,
     input logic [NUM_PREDS-1:0] preds_i,
-    input logic [NUM_PREDS-1:0] preds_new_i,
+    input logic [MAX_SALU-1:0] cand_pass_i,  // plain_pass_o of every SALU
+    input logic [MAX_SALU-1:0] cand_pval_i,  // pval_o of every SALU
     output salu_res_t res_o,
     output logic plain_pass_o,  // guard judged on the old predicates, 0 for a .new guard
     output logic pval_o  // predicate result apart from res_o, for the .new predicates
@@ -19,7 +20,7 @@ module sy_salu
   logic pass;
   logic plain_pass;
 
-  assign pass = op_i.valid && guard_pass(op_i.guard, preds_i, preds_new_i);
+  assign pass = op_i.valid && guard_pass_new(op_i.guard, preds_i, cand_pass_i, cand_pval_i);
   assign plain_pass = op_i.valid && !op_i.guard.is_new && guard_pass(op_i.guard, preds_i, preds_i);
 
   // OPERANDS

@@ -15,7 +15,8 @@ module sy_sls
     input logic [XLEN-1:0] base_i,  // register ra
     input logic [XLEN-1:0] rs_value_i,  // register rs, before .new
     input logic [NUM_PREDS-1:0] preds_i,
-    input logic [NUM_PREDS-1:0] preds_new_i,
+    input logic [MAX_SALU-1:0] cand_pass_i,  // SALU guards judged on the old predicates
+    input logic [MAX_SALU-1:0] cand_pval_i,  // SALU predicate results
     input salu_res_t [MAX_SALU-1:0] salu_res_i,
     input logic commit_i,
     // verilator lint_off UNUSEDSIGNAL
@@ -98,11 +99,13 @@ module sy_sls
   logic [     3:0] store_be;
   logic [XLEN-1:0] vext_addr;
 
-  assign pass   = ex_valid_i && op_i.valid && guard_pass(op_i.guard, preds_i, preds_new_i);
+  assign pass = ex_valid_i && op_i.valid && guard_pass_new(
+      op_i.guard, preds_i, cand_pass_i, cand_pval_i
+  );
   assign is_mem = op_i.fn != SL_VEXT;
-  assign base   = base_i;
-  assign sum    = base + op_i.off;
-  assign addr   = op_i.postinc ? base : sum;
+  assign base = base_i;
+  assign sum = base + op_i.off;
+  assign addr = op_i.postinc ? base : sum;
 
   always_comb begin
     unique case (op_i.size)

@@ -16,7 +16,8 @@ module sy_vcap
     input logic [XLEN-1:0] s0_value_i[NUM_SLOTS],  // s0 register with .new applied
     input logic [XLEN-1:0] s1_value_i[NUM_SLOTS],
     input logic [NUM_PREDS-1:0] preds_i,
-    input logic [NUM_PREDS-1:0] preds_new_i,
+    input logic [MAX_SALU-1:0] cand_pass_i,  // SALU guards judged on the old predicates
+    input logic [MAX_SALU-1:0] cand_pval_i,  // SALU predicate results
     input logic commit_i,
     output logic pass_o[NUM_SLOTS],
     output logic has_vec_o,  // the packet forwards a vector packet
@@ -49,7 +50,7 @@ module sy_vcap
     logic [XLEN-1:0] address;
 
     assign present[s] = ex_valid_i && slot[s].valid;
-    assign live[s] = present[s] && guard_pass(slot[s].guard, preds_i, preds_new_i);
+    assign live[s] = present[s] && guard_pass_new(slot[s].guard, preds_i, cand_pass_i, cand_pval_i);
     assign address = slot[s].postinc ? s0_value_i[s] : s0_value_i[s] + slot[s].off;
 
     always_comb begin
