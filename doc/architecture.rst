@@ -74,7 +74,7 @@ Pipeline
      - parallel-bit scan, packet assembly, loop decisions, loop-buffer read and capture, sequence tag
    * - DC
      - ``sy_dispatch``, ``sy_decode``
-     - op decode, class crossbar, legality, ``.new`` candidates, collision matrix
+     - op decode, class crossbar, legality, ``.new`` candidates, collision matrix, one-hot register read selects
    * - EX1
      - ``sy_salu``, ``sy_branch``, ``sy_sls``, ``sy_vcap``, ``sy_ctrl``
      - register read, SALU, guards, branch resolution, addresses, vector operand capture, commit decision
