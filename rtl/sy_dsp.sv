@@ -45,6 +45,14 @@ module sy_dsp
   localparam int unsigned WP_VINC = N_SALU + 2;
   localparam int unsigned WP_SLD = N_SALU + 4;
 
+  // scalar register read ports, SALU k reading a on port k and b on N_SALU + k
+  localparam int unsigned RP_CTL = 2 * N_SALU;
+  localparam int unsigned RP_SLS_A = 2 * N_SALU + 1;
+  localparam int unsigned RP_SLS_S = 2 * N_SALU + 2;
+  localparam int unsigned RP_S0 = 2 * N_SALU + 3;
+  localparam int unsigned RP_S1 = RP_S0 + NUM_SLOTS;
+  localparam int unsigned N_SREG_RD = RP_S1 + NUM_SLOTS;
+
   // TRACE
   // The testbench reads these hierarchically and no port depends on them.
   // verilator lint_off UNUSEDSIGNAL
@@ -171,16 +179,35 @@ module sy_dsp
   sreg_wr_t                 sreg_wr   [N_SREG_WR];
   pred_wr_t                 pred_wr   [N_PRED_WR];
   logic     [     XLEN-1:0] regs      [NUM_SREGS];
+  logic     [NUM_SREGS-1:0] rd_sel    [N_SREG_RD];
+  logic     [     XLEN-1:0] rd_data   [N_SREG_RD];
   logic     [NUM_PREDS-1:0] preds;
   logic     [NUM_PREDS-1:0] preds_new;
 
+  always_comb begin
+    for (int unsigned k = 0; k < N_SALU; k++) begin
+      rd_sel[k] = ex_pkt.rd_sel.salu_a[k];
+      rd_sel[N_SALU+k] = ex_pkt.rd_sel.salu_b[k];
+    end
+    rd_sel[RP_CTL]   = ex_pkt.rd_sel.ctl_a;
+    rd_sel[RP_SLS_A] = ex_pkt.rd_sel.sls_a;
+    rd_sel[RP_SLS_S] = ex_pkt.rd_sel.sls_s;
+    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+      rd_sel[RP_S0+s] = ex_pkt.rd_sel.vop_s0[s];
+      rd_sel[RP_S1+s] = ex_pkt.rd_sel.vop_s1[s];
+    end
+  end
+
   sy_scalar_rf #(
-      .N_WR(N_SREG_WR)
+      .N_WR(N_SREG_WR),
+      .N_RD(N_SREG_RD)
   ) u_scalar_rf (
-      .clk_i (clk_i),
-      .rst_ni(rst_n),
-      .wr_i  (sreg_wr),
-      .regs_o(regs)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_n),
+      .wr_i     (sreg_wr),
+      .rd_sel_i (rd_sel),
+      .rd_data_o(rd_data),
+      .regs_o   (regs)
   );
 
   sy_pred_rf #(
@@ -197,19 +224,25 @@ module sy_dsp
   salu_res_t [MAX_SALU-1:0] salu_res_all;
   logic      [  N_SALU-1:0] salu_plain_pass;
   logic      [  N_SALU-1:0] salu_pval;
+  logic      [MAX_SALU-1:0] cand_pass;
+  logic      [MAX_SALU-1:0] cand_pval;
 
   for (genvar k = 0; k < N_SALU; k++) begin : g_salu
     sy_salu u_salu (
         .op_i        (ex_pkt.salu[k]),
-        .regs_i      (regs),
+        .ra_value_i  (rd_data[k]),
+        .rb_value_i  (rd_data[N_SALU+k]),
         .preds_i     (preds),
-        .preds_new_i (preds_new),
+        .cand_pass_i (cand_pass),
+        .cand_pval_i (cand_pval),
         .res_o       (salu_res[k]),
         .plain_pass_o(salu_plain_pass[k]),
         .pval_o      (salu_pval[k])
     );
 
     assign salu_res_all[k] = salu_res[k];
+    assign cand_pass[k] = salu_plain_pass[k];
+    assign cand_pval[k] = salu_pval[k];
 
     always_comb begin
       sreg_wr[k] = '0;
@@ -229,13 +262,16 @@ module sy_dsp
 
   for (genvar k = N_SALU; k < MAX_SALU; k++) begin : g_no_salu
     assign salu_res_all[k] = '0;
+    assign cand_pass[k] = 1'b0;
+    assign cand_pval[k] = 1'b0;
   end
 
   // .NEW VALUES
   // The predicates after this packet's SALU writes come only from producers
   // whose own guard is not .new, so the guards that read them form no loop.
   // Destination fields come from the op rather than the result bundle, which
-  // also carries the .new-dependent pass bit.
+  // also carries the .new-dependent pass bit. Only the branch unit reads them
+  // here, and the other units take the candidates' results directly.
   always_comb begin
     preds_new = preds;
     for (int unsigned k = 0; k < N_SALU; k++) begin
@@ -245,21 +281,9 @@ module sy_dsp
     end
   end
 
-  function automatic logic [XLEN-1:0] new_value(input logic [XLEN-1:0] plain,
-                                                input logic [MAX_SALU-1:0] cand,
-                                                input salu_res_t [MAX_SALU-1:0] res);
-    logic [XLEN-1:0] value;
-    value = plain;
-    for (int unsigned k = 0; k < MAX_SALU; k++) begin
-      if (cand[k] && res[k].pass && res[k].wr_reg) begin
-        value = res[k].data;
-      end
-    end
-    return value;
-  endfunction
-
   vop_t            vop          [NUM_SLOTS];
   logic [XLEN-1:0] s0_value     [NUM_SLOTS];
+  logic [XLEN-1:0] s1_value     [NUM_SLOTS];
   logic [XLEN-1:0] ctl_ra_value;
 
   assign vop[0] = ex_pkt.valu;
@@ -269,14 +293,13 @@ module sy_dsp
   end
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_s0_value
-    assign s0_value[s] = vop[s].s0_new ? new_value(
-        regs[vop[s].s0_reg], vop[s].s0_cand, salu_res_all
-    ) : regs[vop[s].s0_reg];
+    assign s0_value[s] = new_value(vop[s].s0_new, rd_data[RP_S0+s], vop[s].s0_cand, salu_res_all);
+    assign s1_value[s] = rd_data[RP_S1+s];
   end
 
-  assign ctl_ra_value = ex_pkt.ctl.ra_new ? new_value(
-      regs[ex_pkt.ctl.ra], ex_pkt.ctl.ra_cand, salu_res_all
-  ) : regs[ex_pkt.ctl.ra];
+  assign ctl_ra_value = new_value(
+      ex_pkt.ctl.ra_new, rd_data[RP_CTL], ex_pkt.ctl.ra_cand, salu_res_all
+  );
 
   // CONTROL UNIT
   logic                 ctl_pass;
@@ -354,18 +377,19 @@ module sy_dsp
 
   sy_sls #(
       .VLEN      (VLEN),
-      .DTCM_BYTES(DTCM_BYTES),
-      .N_SALU    (N_SALU)
+      .DTCM_BYTES(DTCM_BYTES)
   ) u_sls (
       .clk_i       (clk_i),
       .rst_ni      (rst_n),
       .op_i        (ex_pkt.sls),
       .seq_i       (ex_pkt.seq),
       .ex_valid_i  (ex_valid),
-      .regs_i      (regs),
+      .base_i      (rd_data[RP_SLS_A]),
+      .rs_value_i  (rd_data[RP_SLS_S]),
       .preds_i     (preds),
-      .preds_new_i (preds_new),
-      .salu_res_i  (salu_res),
+      .cand_pass_i (cand_pass),
+      .cand_pval_i (cand_pval),
+      .salu_res_i  (salu_res_all),
       .commit_i    (commit),
       .redirect_i  (redirect),
       .others_ok_i (others_ok),
@@ -404,10 +428,11 @@ module sy_dsp
       .valu_i     (ex_pkt.valu),
       .vmac_i     (ex_pkt.vmac),
       .vls_i      (ex_pkt.vls),
-      .regs_i     (regs),
       .s0_value_i (s0_value),
+      .s1_value_i (s1_value),
       .preds_i    (preds),
-      .preds_new_i(preds_new),
+      .cand_pass_i(cand_pass),
+      .cand_pval_i(cand_pval),
       .commit_i   (commit),
       .pass_o     (vop_pass),
       .has_vec_o  (has_vec),

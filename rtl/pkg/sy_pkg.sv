@@ -431,6 +431,17 @@ package sy_pkg;
   localparam int unsigned N_WSRC = 11;
   typedef logic [N_WSRC-1:0][N_WSRC-1:0] coll_t;  // [i][j], i < j: same destination
 
+  // one-hot scalar register read selects, decoded in DC for the EX1 read ports
+  typedef struct packed {
+    logic [MAX_SALU-1:0][NUM_SREGS-1:0] salu_a;
+    logic [MAX_SALU-1:0][NUM_SREGS-1:0] salu_b;
+    logic [NUM_SREGS-1:0]               ctl_a;
+    logic [NUM_SREGS-1:0]               sls_a;
+    logic [NUM_SREGS-1:0]               sls_s;
+    logic [2+N_VLS-1:0][NUM_SREGS-1:0]  vop_s0;  // VALU, VMAC, then the VLS slots
+    logic [2+N_VLS-1:0][NUM_SREGS-1:0]  vop_s1;
+  } rd_sel_t;
+
   // DECODE TO EX1
   typedef struct packed {
     logic                    valid;
@@ -448,6 +459,7 @@ package sy_pkg;
     vop_t                    vmac;
     vop_t [N_VLS-1:0]        vls;
     coll_t                   coll;
+    rd_sel_t                 rd_sel;
   } dec_pkt_t;
 
   // EX1 RESULTS
@@ -552,6 +564,39 @@ package sy_pkg;
     logic value;
     value = g.is_new ? preds_new[g.idx] : preds[g.idx];
     return !g.en || (value ^ g.neg);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // A .new guard takes the predicate result of its SALU candidate directly,
+  // which keeps the compare off the 8-way select of the updated predicates.
+  // The candidate's own guard is judged on the old predicates.
+  function automatic logic guard_pass_new(input guard_t g, input logic [NUM_PREDS-1:0] preds,
+                                          input logic [MAX_SALU-1:0] cand_pass,
+                                          input logic [MAX_SALU-1:0] cand_pval);
+    logic value;
+    value = preds[g.idx];
+    for (int unsigned k = 0; k < MAX_SALU; k++) begin
+      if (g.is_new && g.cand[k] && cand_pass[k]) begin
+        value = cand_pval[k];
+      end
+    end
+    return !g.en || (value ^ g.neg);
+  endfunction
+
+  // A .new source takes the data of a passing SALU candidate that writes a
+  // register. The collision check makes two such candidates an exception.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [XLEN-1:0] new_value(input logic is_new, input logic [XLEN-1:0] plain,
+                                                input logic [MAX_SALU-1:0] cand,
+                                                input salu_res_t [MAX_SALU-1:0] res);
+    logic [XLEN-1:0] value;
+    value = plain;
+    for (int unsigned k = 0; k < MAX_SALU; k++) begin
+      if (is_new && cand[k] && res[k].pass && res[k].wr_reg) begin
+        value = res[k].data;
+      end
+    end
+    return value;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
