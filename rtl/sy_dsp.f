@@ -24,7 +24,7 @@ scalar/sy_scalar_rf.sv
 scalar/sy_sls.sv
 scalar/sy_vcap.sv
 
-vector/sy_valu_lane.sv
+vector/sy_valu_word.sv
 vector/sy_valu.sv
 vector/sy_vissue.sv
 vector/sy_vmac.sv

@@ -34,7 +34,7 @@ FILE_TEST = {
     "sy_vq": "vmac",
     "sy_vissue": "valu",
     "sy_valu": "valu",
-    "sy_valu_lane": "valu",
+    "sy_valu_word": "valu",
     "sy_vperm": "vperm",
     "sy_vmac": "vmac",
     "sy_vlsu": "vls",

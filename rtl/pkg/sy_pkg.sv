@@ -217,6 +217,50 @@ package sy_pkg;
     VL_NOT  = 3'd4
   } vlogic_fn_e;
 
+  // VALU WORD SLICE
+  localparam int unsigned VALU_WORD_W = 32;
+  localparam int unsigned VALU_WORD_BYTES = VALU_WORD_W / 8;
+  localparam int unsigned VALU_COUNT_W = 6;
+
+  typedef struct packed {
+    logic       elem16;        // int16 or complex int16 elements
+    logic       elem32;
+    logic       invert_lo;     // adder takes ~va in bits 15:0
+    logic       invert_hi;     // adder takes ~va in bits 31:16
+    logic       carry_lo;      // carry into elements that start in bits 15:0
+    logic       carry_hi;      // carry into elements that start in bits 31:16
+    logic       b_pass;        // adder takes vb, else 0
+    logic       b_invert;
+    logic       unsigned_cmp;
+    logic       sat;
+    logic       sel_sum;
+    logic       sel_abs;
+    logic       sel_avg;
+    logic       sel_min;
+    logic       sel_max;
+    logic       sel_right;
+    logic       sel_left;
+    logic       sel_logic;
+    logic       left_sat;
+    logic       arith_shift;
+    rnd_e       rnd;
+    vlogic_fn_e logic_fn;
+    cond_e      cond;
+  } valu_ctrl_t;
+
+  // Shift count and bit masks of one 32-bit word, the same for every word
+  typedef struct packed {
+    logic [VALU_COUNT_W-1:0] right_count;   // at most the element width + 1
+    logic [VALU_COUNT_W-1:0] left_count;    // at most the element width
+    logic [VALU_WORD_W-1:0]  half_mask;     // bit n-1 of each element
+    logic [VALU_WORD_W-1:0]  sticky_mask;   // bits below n-1
+    logic [VALU_WORD_W-1:0]  lsb_mask;      // bit n
+    logic [VALU_WORD_W-1:0]  left_mask;     // bits that a saturating left shift must match
+    logic                    right_over;    // n = width + 1, half bit is the sign extension
+    logic                    right_beyond;  // n >= width, result bit 0 is the sign extension
+    logic                    left_full;     // n = width, only zero shifts without overflow
+  } valu_shift_t;
+
   // CONTROL REGISTERS
   typedef enum logic [CREG_AW-1:0] {
     CR_CSR    = 6'd0,

@@ -1,4 +1,4 @@
-// Vector ALU datapath of the V1 stage for int8, int16, int32 and complex int16 lanes.
+// Vector ALU datapath of the V1 stage, one partitioned word slice per 32 bits for every element type.
 `include "sy_assert.svh"
 
 module sy_valu
@@ -6,7 +6,7 @@ module sy_valu
 #(
     parameter int unsigned VLEN = 128,
     localparam int unsigned VBYTES = VLEN / 8,
-    localparam int unsigned COUNT_W = 6,
+    localparam int unsigned COUNT_W = VALU_COUNT_W,
     localparam int unsigned N_WIDTHS = 3
 ) (
     input  logic               clk_i,
@@ -22,17 +22,17 @@ module sy_valu
     output logic [ VBYTES-1:0] flags_o                   // compare result, one bit per byte
 );
 
-  localparam int unsigned WORDS = VLEN / 32;
+  localparam int unsigned WORDS = VLEN / VALU_WORD_W;
 
   // DECODE
   etype_e etype;
   varith_fn_e fn;
   logic sat;
   logic shift;
+  logic compare;
   vshift_kind_e shift_kind;
   rnd_e rnd;
   cond_e cond;
-  logic unsigned_op;
   logic bitwise;
   vlogic_fn_e logic_fn;
 
@@ -41,6 +41,7 @@ module sy_valu
     fn         = VA_ADD;
     sat        = 1'b0;
     shift      = 1'b0;
+    compare    = 1'b0;
     shift_kind = vshift_kind_e'(body_i[3:2]);
     rnd        = rnd_e'(body_i[1:0]);
     cond       = cond_e'(body_i[2:0]);
@@ -61,8 +62,12 @@ module sy_valu
         etype = etype_e'(body_i[5:4]);
         shift = 1'b1;
       end
+      MJ_VCMP: begin
+        compare = 1'b1;
+      end
       MJ_VCMPS: begin
-        etype = etype_e'(body_i[4:3]);
+        etype   = etype_e'(body_i[4:3]);
+        compare = 1'b1;
       end
       MJ_VLOGIC: begin
         bitwise = 1'b1;
@@ -71,117 +76,115 @@ module sy_valu
     endcase
   end
 
-  // Only compares read cond, only arithmetic reads fn, so each picks its own
-  // signedness here.
-  assign unsigned_op = (major_i == MJ_VCMP || major_i == MJ_VCMPS) ?
-      (cond == CND_LTU || cond == CND_GEU) : (fn == VA_MINU || fn == VA_MAXU);
-
-  // LANES
-  logic [VLEN-1:0] result8;
-  logic [VLEN-1:0] result16;
-  logic [VLEN-1:0] result32;
-  logic [VLEN/8-1:0] flag8;
-  logic [VLEN/16-1:0] flag16;
-  logic [VLEN/32-1:0] flag32;
-
-  for (genvar i = 0; i < VLEN / 8; i++) begin : g_lane8
-    sy_valu_lane #(
-        .WIDTH(8)
-    ) u_lane (
-        .a_i          (a_i[8*i+:8]),
-        .b_i          (b_i[8*i+:8]),
-        .shift_i      (shift),
-        .fn_i         (fn),
-        .sat_i        (sat),
-        .unsigned_i   (unsigned_op),
-        .imag_i       (1'b0),
-        .shift_kind_i (shift_kind),
-        .rnd_i        (rnd),
-        .left_count_i (left_count_i[0]),
-        .right_count_i(right_count_i[0]),
-        .cond_i       (cond),
-        .result_o     (result8[8*i+:8]),
-        .flag_o       (flag8[i])
-    );
-  end
-
-  // Odd int16 lanes hold the imaginary parts of complex elements.
-  for (genvar i = 0; i < VLEN / 16; i++) begin : g_lane16
-    sy_valu_lane #(
-        .WIDTH(16)
-    ) u_lane (
-        .a_i          (a_i[16*i+:16]),
-        .b_i          (b_i[16*i+:16]),
-        .shift_i      (shift),
-        .fn_i         (fn),
-        .sat_i        (sat),
-        .unsigned_i   (unsigned_op),
-        .imag_i       (1'(i % 2)),
-        .shift_kind_i (shift_kind),
-        .rnd_i        (rnd),
-        .left_count_i (left_count_i[1]),
-        .right_count_i(right_count_i[1]),
-        .cond_i       (cond),
-        .result_o     (result16[16*i+:16]),
-        .flag_o       (flag16[i])
-    );
-  end
-
-  for (genvar i = 0; i < WORDS; i++) begin : g_lane32
-    sy_valu_lane #(
-        .WIDTH(32)
-    ) u_lane (
-        .a_i          (a_i[32*i+:32]),
-        .b_i          (b_i[32*i+:32]),
-        .shift_i      (shift),
-        .fn_i         (fn),
-        .sat_i        (sat),
-        .unsigned_i   (unsigned_op),
-        .imag_i       (1'b0),
-        .shift_kind_i (shift_kind),
-        .rnd_i        (rnd),
-        .left_count_i (left_count_i[2]),
-        .right_count_i(right_count_i[2]),
-        .cond_i       (cond),
-        .result_o     (result32[32*i+:32]),
-        .flag_o       (flag32[i])
-    );
-  end
-
-  // RESULT SELECT
-  logic [VLEN-1:0] bitwise_result;
+  // WORD CONTROL
+  valu_ctrl_t ctrl;
 
   always_comb begin
-    unique case (logic_fn)
-      VL_AND:  bitwise_result = a_i & b_i;
-      VL_OR:   bitwise_result = a_i | b_i;
-      VL_XOR:  bitwise_result = a_i ^ b_i;
-      VL_ANDN: bitwise_result = a_i & ~b_i;
-      default: bitwise_result = ~a_i;
-    endcase
-  end
+    ctrl             = '0;
+    ctrl.elem16      = etype == ET_I16 || etype == ET_C16;
+    ctrl.elem32      = etype == ET_I32;
+    ctrl.sat         = sat;
+    ctrl.left_sat    = shift_kind == VSK_SLLSAT;
+    ctrl.arith_shift = shift_kind == VSK_SRA;
+    ctrl.rnd         = rnd;
+    ctrl.logic_fn    = logic_fn;
+    ctrl.cond        = cond;
 
-  always_comb begin
     if (bitwise) begin
-      result_o = bitwise_result;
+      ctrl.sel_logic = 1'b1;
+    end else if (shift) begin
+      ctrl.sel_right = shift_kind == VSK_SRL || shift_kind == VSK_SRA;
+      ctrl.sel_left  = !ctrl.sel_right;
+    end else if (compare) begin
+      ctrl.b_pass       = 1'b1;
+      ctrl.b_invert     = 1'b1;
+      ctrl.carry_lo     = 1'b1;
+      ctrl.carry_hi     = 1'b1;
+      ctrl.unsigned_cmp = cond == CND_LTU || cond == CND_GEU;
     end else begin
-      unique case (etype)
-        ET_I8:   result_o = result8;
-        ET_I32:  result_o = result32;
-        default: result_o = result16;
+      unique case (fn)
+        VA_ADD: begin
+          ctrl.sel_sum = 1'b1;
+          ctrl.b_pass  = 1'b1;
+        end
+        VA_SUB, VA_MIN, VA_MAX, VA_MINU, VA_MAXU: begin
+          ctrl.sel_sum      = fn == VA_SUB;
+          ctrl.sel_min      = fn == VA_MIN || fn == VA_MINU;
+          ctrl.sel_max      = fn == VA_MAX || fn == VA_MAXU;
+          ctrl.unsigned_cmp = fn == VA_MINU || fn == VA_MAXU;
+          ctrl.b_pass       = 1'b1;
+          ctrl.b_invert     = 1'b1;
+          ctrl.carry_lo     = 1'b1;
+          ctrl.carry_hi     = 1'b1;
+        end
+        VA_ABS, VA_NEG: begin
+          ctrl.sel_sum   = 1'b1;
+          ctrl.sel_abs   = fn == VA_ABS;
+          ctrl.invert_lo = 1'b1;
+          ctrl.invert_hi = 1'b1;
+          ctrl.carry_lo  = 1'b1;
+          ctrl.carry_hi  = 1'b1;
+        end
+        VA_AVG: begin
+          ctrl.sel_avg  = 1'b1;
+          ctrl.b_pass   = 1'b1;
+          ctrl.carry_lo = 1'b1;
+          ctrl.carry_hi = 1'b1;
+        end
+        // The odd int16 lane of each word is the imaginary part.
+        VA_CONJ: begin
+          ctrl.sel_sum   = 1'b1;
+          ctrl.invert_hi = ctrl.elem16;
+          ctrl.carry_hi  = ctrl.elem16;
+        end
+        default: ctrl.sel_sum = 1'b1;
       endcase
     end
   end
 
-  // Every byte of a lane carries that lane's compare result.
-  always_comb begin
-    for (int k = 0; k < VBYTES; k++) begin
-      unique case (etype)
-        ET_I8:   flags_o[k] = flag8[k];
-        ET_I32:  flags_o[k] = flag32[k/4];
-        default: flags_o[k] = flag16[k/2];
-      endcase
+  // SHIFT MASKS
+  // The masks depend on the count and the element width only, so one set
+  // serves every word. Each width uses its own clamped count.
+  function automatic valu_shift_t width_masks(
+      input int unsigned width, input logic [COUNT_W-1:0] right, input logic [COUNT_W-1:0] left);
+    valu_shift_t masks;
+    int unsigned position;
+    masks.right_count  = right;
+    masks.left_count   = left;
+    masks.right_over   = right > COUNT_W'(width);
+    masks.right_beyond = right >= COUNT_W'(width);
+    masks.left_full    = left >= COUNT_W'(width);
+    for (int j = 0; j < VALU_WORD_W; j++) begin
+      position = j % width;
+      masks.half_mask[j] = right == COUNT_W'(position + 1);
+      masks.sticky_mask[j] = right > COUNT_W'(position + 1);
+      masks.lsb_mask[j] = right == COUNT_W'(position);
+      masks.left_mask[j] = masks.left_full ||
+          (position + 2 <= width && left >= COUNT_W'(width - 1 - position));
     end
+    return masks;
+  endfunction
+
+  valu_shift_t masks8;
+  valu_shift_t masks16;
+  valu_shift_t masks32;
+  valu_shift_t masks;
+
+  assign masks8  = width_masks(8, right_count_i[0], left_count_i[0]);
+  assign masks16 = width_masks(16, right_count_i[1], left_count_i[1]);
+  assign masks32 = width_masks(32, right_count_i[2], left_count_i[2]);
+  assign masks   = ctrl.elem32 ? masks32 : (ctrl.elem16 ? masks16 : masks8);
+
+  // WORD SLICES
+  for (genvar i = 0; i < WORDS; i++) begin : g_word
+    sy_valu_word u_word (
+        .ctrl_i  (ctrl),
+        .shift_i (masks),
+        .a_i     (a_i[VALU_WORD_W*i+:VALU_WORD_W]),
+        .b_i     (b_i[VALU_WORD_W*i+:VALU_WORD_W]),
+        .result_o(result_o[VALU_WORD_W*i+:VALU_WORD_W]),
+        .flags_o (flags_o[VALU_WORD_BYTES*i+:VALU_WORD_BYTES])
+    );
   end
 
   // ASSERTIONS
