@@ -61,6 +61,12 @@ unit:
 	  $(SIM_TOP) tb $(SIM_SEED) 1
 	cd $(UNIT_DIR) && $(SIM) $(SIM_FLAGS) -F $(CURDIR)/dv/unit/dtcm/files.f $(CURDIR)/dv/unit/dtcm/tb_dtcm.sv \
 	  -GVLEN=1024 -GDTCM_BYTES=262144 -GDTCM_BANKS=16 -GDTCM_BANK_W=128 -GITCM_BYTES=65536 $(SIM_TOP) tb $(SIM_SEED) 2
+	$(PYTHON) dv/unit/valu/vectors.py --vlen 128 --seed $(SEED) --output $(UNIT_DIR)/valu_128.txt
+	cd $(UNIT_DIR) && $(SIM) $(SIM_FLAGS) -F $(CURDIR)/dv/unit/valu/valu.f $(SIM_TOP) tb_valu $(SIM_SEED) 1 \
+	  +vectors=valu_128.txt
+	$(PYTHON) dv/unit/valu/vectors.py --vlen 1024 --rounds 40 --seed $(SEED) --output $(UNIT_DIR)/valu_1024.txt
+	cd $(UNIT_DIR) && $(SIM) $(SIM_FLAGS) -F $(CURDIR)/dv/unit/valu/valu.f -GVLEN=1024 $(SIM_TOP) tb_valu \
+	  $(SIM_SEED) 1 +vectors=valu_1024.txt
 
 # RANDOM PROGRAMS
 random:

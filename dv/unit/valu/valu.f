@@ -1,0 +1,5 @@
++incdir+../../../rtl/pkg
+../../../rtl/pkg/sy_pkg.sv
+../../../rtl/vector/sy_valu_word.sv
+../../../rtl/vector/sy_valu.sv
+tb_valu.sv
