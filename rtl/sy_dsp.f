@@ -24,6 +24,8 @@ scalar/sy_scalar_rf.sv
 scalar/sy_sls.sv
 scalar/sy_vcap.sv
 
+vector/sy_valu_adder.sv
+vector/sy_valu_decode.sv
 vector/sy_valu_word.sv
 vector/sy_valu.sv
 vector/sy_vissue.sv

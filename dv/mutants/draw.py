@@ -34,6 +34,8 @@ FILE_TEST = {
     "sy_vq": "vmac",
     "sy_vissue": "valu",
     "sy_valu": "valu",
+    "sy_valu_adder": "valu",
+    "sy_valu_decode": "valu",
     "sy_valu_word": "valu",
     "sy_vperm": "vperm",
     "sy_vmac": "vmac",

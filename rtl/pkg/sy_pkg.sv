@@ -223,14 +223,11 @@ package sy_pkg;
   localparam int unsigned VALU_COUNT_W = 6;
 
   typedef struct packed {
+    logic       elem8;         // one of elem8, elem16 and elem32 is set
     logic       elem16;        // int16 or complex int16 elements
     logic       elem32;
-    logic       invert_lo;     // adder takes ~va in bits 15:0
-    logic       invert_hi;     // adder takes ~va in bits 31:16
     logic       carry_lo;      // carry into elements that start in bits 15:0
     logic       carry_hi;      // carry into elements that start in bits 31:16
-    logic       b_pass;        // adder takes vb, else 0
-    logic       b_invert;
     logic       unsigned_cmp;
     logic       sat;
     logic       sel_sum;
@@ -259,6 +256,14 @@ package sy_pkg;
     logic                    right_over;    // n = width + 1, half bit is the sign extension
     logic                    right_beyond;  // n >= width, result bit 0 is the sign extension
     logic                    left_full;     // n = width, only zero shifts without overflow
+    // Stage selects of the shifters, for the bits whose source lies outside
+    // an int8 element only (8) or outside int8 and int16 elements (16)
+    logic [VALU_COUNT_W-1:0] right_take8;
+    logic [VALU_COUNT_W-1:0] right_fill8;
+    logic [VALU_COUNT_W-1:0] right_take16;
+    logic [VALU_COUNT_W-1:0] right_fill16;
+    logic [VALU_COUNT_W-1:0] left_take8;
+    logic [VALU_COUNT_W-1:0] left_take16;
   } valu_shift_t;
 
   // CONTROL REGISTERS

@@ -2,52 +2,41 @@
 module sy_valu_word
   import sy_pkg::*;
 (
-    input  valu_ctrl_t                        ctrl_i,
-    input  valu_shift_t                       shift_i,
-    input  logic        [    VALU_WORD_W-1:0] a_i,
-    input  logic        [    VALU_WORD_W-1:0] b_i,
-    output logic        [    VALU_WORD_W-1:0] result_o,
-    output logic        [VALU_WORD_BYTES-1:0] flags_o    // compare result, one bit per byte
+    input valu_ctrl_t ctrl_i,
+    input valu_shift_t shift_i,
+    input logic [VALU_WORD_W-1:0] x_i,  // va, inverted where the op negates it
+    input logic [VALU_WORD_W-1:0] y_i,  // vb, inverted or zero as the adder takes it
+    output logic [VALU_WORD_W-1:0] result_o,
+    output logic [VALU_WORD_BYTES-1:0] flags_o  // compare result, one bit per byte
 );
 
   localparam int unsigned BYTES = VALU_WORD_BYTES;
-  localparam int unsigned WIDE_W = VALU_WORD_W + BYTES;  // one spacer bit above each byte
 
   // ELEMENT EDGES
   // joined[k] is set where byte k and byte k + 1 belong to one element.
   logic [BYTES-1:0] joined;
   logic [BYTES-1:0] top;
 
-  assign joined = {
-    1'b0, ctrl_i.elem16 || ctrl_i.elem32, ctrl_i.elem32, ctrl_i.elem16 || ctrl_i.elem32
-  };
+  logic [2:0] elem;  // one-hot: int32, int16, int8
+
+  assign elem = {ctrl_i.elem32, ctrl_i.elem16, ctrl_i.elem8};
+  assign joined = {1'b0, !ctrl_i.elem8, ctrl_i.elem32, !ctrl_i.elem8};
   assign top = ~joined;
 
   // Each byte takes the value of its element's top byte.
-  function automatic logic [BYTES-1:0] from_top(input logic [BYTES-1:0] value, input logic elem16,
-                                                input logic elem32);
-    if (elem32) begin
-      return {BYTES{value[3]}};
-    end else if (elem16) begin
-      return {{2{value[3]}}, {2{value[1]}}};
-    end
-    return value;
+  function automatic logic [BYTES-1:0] from_top(input logic [BYTES-1:0] value,
+                                                input logic [2:0] width);
+    return ({BYTES{width[0]}} & value) |
+        ({BYTES{width[1]}} & {{2{value[3]}}, {2{value[1]}}}) |
+        ({BYTES{width[2]}} & {BYTES{value[3]}});
   endfunction
 
   // Each byte takes the OR over its element.
-  function automatic logic [BYTES-1:0] any_in(input logic [BYTES-1:0] value, input logic elem16,
-                                              input logic elem32);
-    if (elem32) begin
-      return {BYTES{|value}};
-    end else if (elem16) begin
-      return {{2{|value[3:2]}}, {2{|value[1:0]}}};
-    end
-    return value;
-  endfunction
-
-  function automatic logic [BYTES-1:0] all_in(input logic [BYTES-1:0] value, input logic elem16,
-                                              input logic elem32);
-    return ~any_in(~value, elem16, elem32);
+  function automatic logic [BYTES-1:0] any_in(input logic [BYTES-1:0] value,
+                                              input logic [2:0] width);
+    return ({BYTES{width[0]}} & value) |
+        ({BYTES{width[1]}} & {{2{|value[3:2]}}, {2{|value[1:0]}}}) |
+        ({BYTES{width[2]}} & {BYTES{|value}});
   endfunction
 
   function automatic logic [VALU_WORD_W-1:0] to_bits(input logic [BYTES-1:0] value);
@@ -58,7 +47,6 @@ module sy_valu_word
     return bits;
   endfunction
 
-  // Bytes whose OR is set somewhere in the masked bits
   function automatic logic [BYTES-1:0] byte_any(input logic [VALU_WORD_W-1:0] value);
     logic [BYTES-1:0] any;
     for (int k = 0; k < BYTES; k++) begin
@@ -67,61 +55,43 @@ module sy_valu_word
     return any;
   endfunction
 
-  logic [BYTES-1:0] a_top_bits;
+  // SIGNS
+  // For ABS and NEG x holds ~va, so there a set sign means va is not negative.
+  logic [BYTES-1:0] byte_sign;
   logic [BYTES-1:0] sign;
   logic [BYTES-1:0] fill;  // sign extension of a right shift
 
   for (genvar k = 0; k < BYTES; k++) begin : g_sign
-    assign a_top_bits[k] = a_i[8*k+7];
+    assign byte_sign[k] = x_i[8*k+7];
   end
 
-  assign sign = from_top(a_top_bits, ctrl_i.elem16, ctrl_i.elem32);
+  assign sign = from_top(byte_sign, elem);
   assign fill = sign & {BYTES{ctrl_i.arith_shift}};
 
   // ADDER
-  // A spacer bit above each byte either passes the carry on (1 + 0) or
-  // replaces it with the carry into the next element (c + c). Its sum bit
-  // then holds the carry out of the byte below, inverted where it passes.
-  logic [VALU_WORD_W-1:0] x;
-  logic [VALU_WORD_W-1:0] y;
-  logic [BYTES-1:0] carry_in;
-  logic [WIDE_W-1:0] x_wide;
-  logic [WIDE_W-1:0] y_wide;
-  logic [WIDE_W-1:0] sum_wide;
   logic [VALU_WORD_W-1:0] sum;
   logic [BYTES-1:0] carry_out;
-
-  assign x = a_i ^ {{(VALU_WORD_W / 2) {ctrl_i.invert_hi}}, {(VALU_WORD_W / 2) {ctrl_i.invert_lo}}};
-  assign y = {VALU_WORD_W{ctrl_i.b_pass}} & (b_i ^ {VALU_WORD_W{ctrl_i.b_invert}});
-  assign carry_in = {{2{ctrl_i.carry_hi}}, {2{ctrl_i.carry_lo}}};
-
-  for (genvar k = 0; k < BYTES; k++) begin : g_adder
-    assign x_wide[9*k+:8] = x[8*k+:8];
-    assign y_wide[9*k+:8] = y[8*k+:8];
-    if (k < BYTES - 1) begin : g_spacer
-      assign x_wide[9*k+8] = joined[k] || carry_in[k+1];
-      assign y_wide[9*k+8] = !joined[k] && carry_in[k+1];
-    end else begin : g_top
-      assign x_wide[9*k+8] = 1'b0;
-      assign y_wide[9*k+8] = 1'b0;
-    end
-    assign sum[8*k+:8]  = sum_wide[9*k+:8];
-    assign carry_out[k] = sum_wide[9*k+8] ^ joined[k];
-  end
-
-  assign sum_wide = x_wide + y_wide + WIDE_W'(carry_in[0]);
-
-  // Overflow and the sign of the exact result, read at each element's top byte
   logic [BYTES-1:0] overflow;
   logic [BYTES-1:0] exact_sign;
+
+  sy_valu_adder u_adder (
+      .x_i       (x_i),
+      .y_i       (y_i),
+      .joined_i  (joined[BYTES-2:0]),
+      .carry_i   ({{2{ctrl_i.carry_hi}}, {2{ctrl_i.carry_lo}}}),
+      .sum_o     (sum),
+      .carry_o   (carry_out),
+      .overflow_o(overflow),
+      .sign_o    (exact_sign)
+  );
+
+  // Compares take y as ~vb, so equal bytes give x ^ y all ones.
   logic [BYTES-1:0] less;
   logic [BYTES-1:0] byte_equal;
 
-  for (genvar k = 0; k < BYTES; k++) begin : g_flags
-    assign overflow[k] = (x[8*k+7] ~^ y[8*k+7]) && (sum[8*k+7] ^ x[8*k+7]);
-    assign exact_sign[k] = x[8*k+7] ^ y[8*k+7] ^ carry_out[k];
+  for (genvar k = 0; k < BYTES; k++) begin : g_compare
     assign less[k] = ctrl_i.unsigned_cmp ? !carry_out[k] : exact_sign[k];
-    assign byte_equal[k] = a_i[8*k+:8] == b_i[8*k+:8];
+    assign byte_equal[k] = &(x_i[8*k+:8] ^ y_i[8*k+:8]);
   end
 
   // AVERAGE
@@ -143,7 +113,7 @@ module sy_valu_word
   logic [VALU_WORD_W-1:0] fill_bits;
 
   assign fill_bits = to_bits(fill);
-  assign right_stage[0] = a_i;
+  assign right_stage[0] = x_i;
 
   for (genvar s = 0; s < VALU_COUNT_W; s++) begin : g_right
     localparam int unsigned STEP = 1 << s;
@@ -152,16 +122,21 @@ module sy_valu_word
       localparam bit CROSS8 = (j % 8) + STEP >= 8;
       localparam bit CROSS16 = (j % 16) + STEP >= 16;
       localparam bit CROSS32 = j + STEP >= 32;
-      logic source;
 
-      if (j + STEP < VALU_WORD_W) begin : g_in
-        logic crossing;
-        assign crossing = ctrl_i.elem32 ? CROSS32 : (ctrl_i.elem16 ? CROSS16 : CROSS8);
-        assign source   = crossing ? fill_bits[j] : right_stage[s][j+STEP];
-      end else begin : g_out
-        assign source = fill_bits[j];
+      if (CROSS32) begin : g_fill
+        assign right_stage[s+1][j] = shift_i.right_count[s] ? fill_bits[j] : right_stage[s][j];
+      end else if (CROSS16) begin : g_cross16
+        assign right_stage[s+1][j] = (!shift_i.right_count[s] && right_stage[s][j]) ||
+            (shift_i.right_take16[s] && right_stage[s][j+STEP]) ||
+            (shift_i.right_fill16[s] && fill_bits[j]);
+      end else if (CROSS8) begin : g_cross8
+        assign right_stage[s+1][j] = (!shift_i.right_count[s] && right_stage[s][j]) ||
+            (shift_i.right_take8[s] && right_stage[s][j+STEP]) ||
+            (shift_i.right_fill8[s] && fill_bits[j]);
+      end else begin : g_take
+        assign right_stage[s+1][j] = shift_i.right_count[s] ?
+            right_stage[s][j+STEP] : right_stage[s][j];
       end
-      assign right_stage[s+1][j] = shift_i.right_count[s] ? source : right_stage[s][j];
     end
   end
 
@@ -174,11 +149,11 @@ module sy_valu_word
   logic [BYTES-1:0] round_up;
 
   assign half = any_in(
-      byte_any(a_i & shift_i.half_mask), ctrl_i.elem16, ctrl_i.elem32
+      byte_any(x_i & shift_i.half_mask), elem
   ) | (fill & {BYTES{shift_i.right_over}});
-  assign sticky = any_in(byte_any(a_i & shift_i.sticky_mask), ctrl_i.elem16, ctrl_i.elem32);
+  assign sticky = any_in(byte_any(x_i & shift_i.sticky_mask), elem);
   assign low_bit = any_in(
-      byte_any(a_i & shift_i.lsb_mask), ctrl_i.elem16, ctrl_i.elem32
+      byte_any(x_i & shift_i.lsb_mask), elem
   ) | (fill & {BYTES{shift_i.right_beyond}});
 
   always_comb begin
@@ -191,35 +166,27 @@ module sy_valu_word
   end
 
   // The increment never leaves the element, because a right shift by one or
-  // more leaves headroom. The spacers carry each element's own round bit.
-  logic [WIDE_W-1:0] shifted_wide;
-  logic [WIDE_W-1:0] round_wide;
-  logic [WIDE_W-1:0] rounded_wide;
+  // more leaves headroom.
   logic [VALU_WORD_W-1:0] right_result;
+  logic [BYTES-1:0] unused_round_carry;
+  logic [BYTES-1:0] unused_round_overflow;
+  logic [BYTES-1:0] unused_round_sign;
 
-  for (genvar k = 0; k < BYTES; k++) begin : g_round
-    assign shifted_wide[9*k+:8] = right_stage[VALU_COUNT_W][8*k+:8];
-    assign round_wide[9*k+:8]   = '0;
-    if (k < BYTES - 1) begin : g_spacer
-      assign shifted_wide[9*k+8] = joined[k] || round_up[k+1];
-      assign round_wide[9*k+8]   = !joined[k] && round_up[k+1];
-    end else begin : g_top
-      assign shifted_wide[9*k+8] = 1'b0;
-      assign round_wide[9*k+8]   = 1'b0;
-    end
-    assign right_result[8*k+:8] = rounded_wide[9*k+:8];
-  end
-
-  assign rounded_wide = shifted_wide + round_wide + WIDE_W'(round_up[0]);
-
-  logic unused_spacers;
-  assign unused_spacers = ^{rounded_wide[9*BYTES-1], rounded_wide[9*2-1], rounded_wide[9*3-1],
-                            rounded_wide[9-1]};
+  sy_valu_adder u_round (
+      .x_i       (right_stage[VALU_COUNT_W]),
+      .y_i       ('0),
+      .joined_i  (joined[BYTES-2:0]),
+      .carry_i   (round_up),
+      .sum_o     (right_result),
+      .carry_o   (unused_round_carry),
+      .overflow_o(unused_round_overflow),
+      .sign_o    (unused_round_sign)
+  );
 
   // LEFT SHIFT
   logic [VALU_WORD_W-1:0] left_stage[VALU_COUNT_W+1];
 
-  assign left_stage[0] = a_i;
+  assign left_stage[0] = x_i;
 
   for (genvar s = 0; s < VALU_COUNT_W; s++) begin : g_left
     localparam int unsigned STEP = 1 << s;
@@ -228,16 +195,19 @@ module sy_valu_word
       localparam bit CROSS8 = (j % 8) < STEP;
       localparam bit CROSS16 = (j % 16) < STEP;
       localparam bit CROSS32 = j < STEP;
-      logic source;
 
-      if (j >= STEP) begin : g_in
-        logic crossing;
-        assign crossing = ctrl_i.elem32 ? CROSS32 : (ctrl_i.elem16 ? CROSS16 : CROSS8);
-        assign source   = !crossing && left_stage[s][j-STEP];
-      end else begin : g_out
-        assign source = 1'b0;
+      if (CROSS32) begin : g_zero
+        assign left_stage[s+1][j] = !shift_i.left_count[s] && left_stage[s][j];
+      end else if (CROSS16) begin : g_cross16
+        assign left_stage[s+1][j] = (!shift_i.left_count[s] && left_stage[s][j]) ||
+            (shift_i.left_take16[s] && left_stage[s][j-STEP]);
+      end else if (CROSS8) begin : g_cross8
+        assign left_stage[s+1][j] = (!shift_i.left_count[s] && left_stage[s][j]) ||
+            (shift_i.left_take8[s] && left_stage[s][j-STEP]);
+      end else begin : g_take
+        assign left_stage[s+1][j] = shift_i.left_count[s] ?
+            left_stage[s][j-STEP] : left_stage[s][j];
       end
-      assign left_stage[s+1][j] = shift_i.left_count[s] ? source : left_stage[s][j];
     end
   end
 
@@ -247,9 +217,7 @@ module sy_valu_word
   logic [BYTES-1:0] left_overflow;
 
   assign left_reference = to_bits(sign & {BYTES{!shift_i.left_full}});
-  assign left_overflow = any_in(
-      byte_any((a_i ^ left_reference) & shift_i.left_mask), ctrl_i.elem16, ctrl_i.elem32
-  );
+  assign left_overflow  = any_in(byte_any((x_i ^ left_reference) & shift_i.left_mask), elem);
 
   // RESULT
   logic [BYTES-1:0] exact_sign_e;
@@ -257,23 +225,24 @@ module sy_valu_word
   logic [BYTES-1:0] less_e;
   logic [BYTES-1:0] equal_e;
 
-  assign exact_sign_e = from_top(exact_sign, ctrl_i.elem16, ctrl_i.elem32);
-  assign overflow_e = from_top(overflow, ctrl_i.elem16, ctrl_i.elem32);
-  assign less_e = from_top(less, ctrl_i.elem16, ctrl_i.elem32);
-  assign equal_e = all_in(byte_equal, ctrl_i.elem16, ctrl_i.elem32);
+  assign exact_sign_e = from_top(exact_sign, elem);
+  assign overflow_e = from_top(overflow, elem);
+  assign less_e = from_top(less, elem);
+  assign equal_e = ~any_in(~byte_equal, elem);
 
   logic [VALU_WORD_W-1:0] bitwise;
 
   always_comb begin
     unique case (ctrl_i.logic_fn)
-      VL_AND:  bitwise = a_i & b_i;
-      VL_OR:   bitwise = a_i | b_i;
-      VL_XOR:  bitwise = a_i ^ b_i;
-      VL_ANDN: bitwise = a_i & ~b_i;
-      default: bitwise = ~a_i;
+      VL_AND:  bitwise = x_i & y_i;
+      VL_OR:   bitwise = x_i | y_i;
+      VL_XOR:  bitwise = x_i ^ y_i;
+      VL_ANDN: bitwise = x_i & ~y_i;
+      default: bitwise = ~x_i;
     endcase
   end
 
+  // MIN and MAX take y as ~vb, and ABS keeps ~x where va is not negative.
   logic [BYTES-1:0] arith_sat;
   logic [BYTES-1:0] left_sat;
   logic [BYTES-1:0] abs_keep;
@@ -287,10 +256,9 @@ module sy_valu_word
 
   assign arith_sat = overflow_e & {BYTES{ctrl_i.sel_sum && ctrl_i.sat}};
   assign left_sat = left_overflow & {BYTES{ctrl_i.sel_left && ctrl_i.left_sat}};
-  assign abs_keep = ~sign & {BYTES{ctrl_i.sel_abs}};
+  assign abs_keep = sign & {BYTES{ctrl_i.sel_abs}};
   assign use_sum = {BYTES{ctrl_i.sel_sum}} & ~arith_sat & ~abs_keep;
-  assign use_a = abs_keep | ({BYTES{ctrl_i.sel_min}} & less_e) |
-      ({BYTES{ctrl_i.sel_max}} & ~less_e);
+  assign use_a = ({BYTES{ctrl_i.sel_min}} & less_e) | ({BYTES{ctrl_i.sel_max}} & ~less_e);
   assign use_b = ({BYTES{ctrl_i.sel_min}} & ~less_e) | ({BYTES{ctrl_i.sel_max}} & less_e);
   assign use_left = {BYTES{ctrl_i.sel_left}} & ~left_sat;
   assign use_sat = arith_sat | left_sat;
@@ -304,9 +272,11 @@ module sy_valu_word
       use_sum
   ) & sum) | ({VALU_WORD_W{ctrl_i.sel_avg}} & average) | (to_bits(
       use_a
-  ) & a_i) | (to_bits(
+  ) & x_i) | (to_bits(
+      abs_keep
+  ) & ~x_i) | (to_bits(
       use_b
-  ) & b_i) | ({VALU_WORD_W{ctrl_i.sel_right}} & right_result) | (to_bits(
+  ) & ~y_i) | ({VALU_WORD_W{ctrl_i.sel_right}} & right_result) | (to_bits(
       use_left
   ) & left_stage[VALU_COUNT_W]) | (to_bits(
       use_sat

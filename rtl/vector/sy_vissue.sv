@@ -58,7 +58,6 @@ module sy_vissue
   localparam int unsigned WR_VMAC = 1;
   localparam int unsigned WR_VLD0 = 2;
   localparam int unsigned COUNT_W = 6;
-  localparam int unsigned N_WIDTHS = 3;  // int8, int16, int32 lanes
   localparam logic [XLEN-1:0] COUNT_LIMIT = 33;
   localparam int unsigned LANE_AW = $clog2(MAC_LANES);
 
@@ -203,19 +202,6 @@ module sy_vissue
     end
   end
 
-  // Each lane width gets its shift counts already clamped, so the compares
-  // stay out of V1 and the V1 count registers drive one width each.
-  logic [COUNT_W-1:0] left_count [N_WIDTHS];
-  logic [COUNT_W-1:0] right_count[N_WIDTHS];
-
-  for (genvar w = 0; w < N_WIDTHS; w++) begin : g_count
-    localparam logic [COUNT_W-1:0] LEFT_LIMIT = COUNT_W'(8 << w);
-    localparam logic [COUNT_W-1:0] RIGHT_LIMIT = LEFT_LIMIT + 1'b1;
-
-    assign left_count[w]  = (valu_count > LEFT_LIMIT) ? LEFT_LIMIT : valu_count;
-    assign right_count[w] = (valu_count > RIGHT_LIMIT) ? RIGHT_LIMIT : valu_count;
-  end
-
   // VALU V1 REGISTER
   // The ALU and the permute unit each get their own operand copy, loaded only
   // for their own class, to keep the fan-out of the V1 registers low. The
@@ -235,13 +221,37 @@ module sy_vissue
   logic [VBYTES-1:0] v1_lpa_q;
   logic [VBYTES-1:0] v1_lpb_q;
   logic [XLEN-1:0] v1_scalar_q;
-  logic [COUNT_W-1:0] v1_left_count_q[N_WIDTHS];
-  logic [COUNT_W-1:0] v1_right_count_q[N_WIDTHS];
+  valu_ctrl_t v1_alu_ctrl_q;
+  valu_shift_t v1_alu_shift_q;
   logic [SEQ_W-1:0] v1_seq_q;
 
   assign valu_issue = issue && head_i.valu.live;
   assign alu_load   = valu_issue && !valu_dec.wr.perm;
   assign perm_load  = valu_issue && valu_dec.wr.perm;
+
+  // The ALU op is decoded, and its shift masks and adder operands formed,
+  // here, so that V1 holds only the datapath.
+  valu_ctrl_t alu_ctrl;
+  valu_shift_t alu_shift;
+  logic [VLEN-1:0] alu_x;
+  logic [VLEN-1:0] alu_y;
+
+  sy_valu_decode #(
+      .VLEN(VLEN)
+  ) u_valu_decode (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(alu_load),
+      .major_i(valu_op.major),
+      .body_i (valu_op.body[6:0]),
+      .count_i(valu_count),
+      .a_i    (vreg_q[valu_dec.va]),
+      .b_i    (valu_b),
+      .ctrl_o (alu_ctrl),
+      .shift_o(alu_shift),
+      .x_o    (alu_x),
+      .y_o    (alu_y)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -270,10 +280,10 @@ module sy_vissue
 
   always_ff @(posedge clk_i) begin
     if (alu_load) begin
-      v1_alu_a_q <= vreg_q[valu_dec.va];
-      v1_alu_b_q <= valu_b;
-      v1_left_count_q <= left_count;
-      v1_right_count_q <= right_count;
+      v1_alu_a_q <= alu_x;
+      v1_alu_b_q <= alu_y;
+      v1_alu_ctrl_q <= alu_ctrl;
+      v1_alu_shift_q <= alu_shift;
     end
   end
 
@@ -293,17 +303,15 @@ module sy_vissue
   sy_valu #(
       .VLEN(VLEN)
   ) u_valu (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .valid_i      (v1_valid_q && !v1_dec_q.perm),
-      .major_i      (v1_major_q),
-      .body_i       (v1_body_q[6:0]),
-      .a_i          (v1_alu_a_q),
-      .b_i          (v1_alu_b_q),
-      .left_count_i (v1_left_count_q),
-      .right_count_i(v1_right_count_q),
-      .result_o     (alu_result),
-      .flags_o      (alu_flags)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (v1_valid_q && !v1_dec_q.perm),
+      .ctrl_i  (v1_alu_ctrl_q),
+      .shift_i (v1_alu_shift_q),
+      .x_i     (v1_alu_a_q),
+      .y_i     (v1_alu_b_q),
+      .result_o(alu_result),
+      .flags_o (alu_flags)
   );
 
   sy_vperm #(

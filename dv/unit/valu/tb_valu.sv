@@ -5,8 +5,6 @@ module tb_valu;
   parameter int unsigned VLEN = 128;
 
   localparam int unsigned VBYTES = VLEN / 8;
-  localparam int unsigned COUNT_W = 6;
-  localparam int unsigned N_WIDTHS = 3;
   localparam int unsigned CHECK_RESULT = 1;
   localparam int unsigned CHECK_FLAGS = 2;
 
@@ -16,27 +14,45 @@ module tb_valu;
   logic valid;
   logic [2:0] major;
   logic [6:0] body;
+  logic [VALU_COUNT_W-1:0] count;
   logic [VLEN-1:0] a;
   logic [VLEN-1:0] b;
-  logic [COUNT_W-1:0] left_count[N_WIDTHS];
-  logic [COUNT_W-1:0] right_count[N_WIDTHS];
+  valu_ctrl_t ctrl;
+  valu_shift_t shift;
+  logic [VLEN-1:0] x;
+  logic [VLEN-1:0] y;
   logic [VLEN-1:0] result;
   logic [VBYTES-1:0] flags;
+
+  sy_valu_decode #(
+      .VLEN(VLEN)
+  ) decode (
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .valid_i(valid),
+      .major_i(major),
+      .body_i (body),
+      .count_i(count),
+      .a_i    (a),
+      .b_i    (b),
+      .ctrl_o (ctrl),
+      .shift_o(shift),
+      .x_o    (x),
+      .y_o    (y)
+  );
 
   sy_valu #(
       .VLEN(VLEN)
   ) dut (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .valid_i      (valid),
-      .major_i      (major),
-      .body_i       (body),
-      .a_i          (a),
-      .b_i          (b),
-      .left_count_i (left_count),
-      .right_count_i(right_count),
-      .result_o     (result),
-      .flags_o      (flags)
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .valid_i (valid),
+      .ctrl_i  (ctrl),
+      .shift_i (shift),
+      .x_i     (x),
+      .y_i     (y),
+      .result_o(result),
+      .flags_o (flags)
   );
 
   initial clk = 1'b0;
@@ -49,17 +65,8 @@ module tb_valu;
   int unsigned cases;
   int unsigned errors;
   int unsigned check;
-  logic [7:0] count;
   logic [VLEN-1:0] expected_result;
   logic [VBYTES-1:0] expected_flags;
-
-  // The counts arrive clamped per lane width, as the issue stage registers them.
-  task automatic apply_count(input logic [7:0] value);
-    for (int w = 0; w < N_WIDTHS; w++) begin
-      left_count[w]  = COUNT_W'((value > (8 << w)) ? (8 << w) : value);
-      right_count[w] = COUNT_W'((value > (8 << w) + 1) ? (8 << w) + 1 : value);
-    end
-  endtask
 
   initial begin
     rst_n  = 1'b0;
@@ -70,7 +77,7 @@ module tb_valu;
     b      = '0;
     errors = 0;
     cases  = 0;
-    apply_count(8'd0);
+    count  = '0;
     if (!$value$plusargs("vectors=%s", path)) begin
       $fatal(1, "no +vectors= file given");
     end
@@ -98,7 +105,6 @@ module tb_valu;
         break;
       end
       valid = 1'b1;
-      apply_count(count);
       @(negedge clk);
       cases++;
       if ((check & CHECK_RESULT) != 0 && result !== expected_result) begin
