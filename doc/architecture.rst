@@ -86,7 +86,7 @@ Pipeline
      - load alignment and write-back
    * - VR
      - ``sy_vissue``
-     - queue head, vector and lane-predicate register read, issue
+     - queue head, vector and lane-predicate register read, VALU decode and adder operands, issue
    * - V1..V3
      - ``sy_valu``, ``sy_vperm``, ``sy_vmac``, ``sy_vlsu``
      - unit stages. A result of latency L is written at the end of VR + L - 1

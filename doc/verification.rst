@@ -36,7 +36,7 @@ Parts
      - legal, flag-free random programs on fixed seeds
    * - Unit testbenches
      - ``dv/unit/``
-     - decode legality, DTCM arbitration, vector queue, RAM wrapper
+     - decode legality, DTCM arbitration, vector queue, RAM wrapper, VALU against the model's vector functions
 
 A test passes when the simulation ends without an assertion failure or
 timeout, the model reports no flag, the two write logs are equal, the final
