@@ -2,12 +2,12 @@
 module sy_valu_word
   import sy_pkg::*;
 (
-    input valu_ctrl_t ctrl_i,
-    input valu_shift_t shift_i,
-    input logic [VALU_WORD_W-1:0] x_i,  // va, inverted where the op negates it
-    input logic [VALU_WORD_W-1:0] y_i,  // vb, inverted or zero as the adder takes it
-    output logic [VALU_WORD_W-1:0] result_o,
-    output logic [VALU_WORD_BYTES-1:0] flags_o  // compare result, one bit per byte
+    input  valu_ctrl_t                        ctrl_i,
+    input  valu_shift_t                       shift_i,
+    input  logic        [    VALU_WORD_W-1:0] x_i,       // va, or ~va where negated
+    input  logic        [    VALU_WORD_W-1:0] y_i,       // vb as the adder takes it
+    output logic        [    VALU_WORD_W-1:0] result_o,
+    output logic        [VALU_WORD_BYTES-1:0] flags_o    // compare result, one bit per byte
 );
 
   localparam int unsigned BYTES = VALU_WORD_BYTES;
@@ -16,7 +16,6 @@ module sy_valu_word
   // joined[k] is set where byte k and byte k + 1 belong to one element.
   logic [BYTES-1:0] joined;
   logic [BYTES-1:0] top;
-
   logic [2:0] elem;  // one-hot: int32, int16, int8
 
   assign elem = {ctrl_i.elem32, ctrl_i.elem16, ctrl_i.elem8};
