@@ -130,7 +130,7 @@ A task passes only on a full proof, or for the cover task when every cover
 statement is reached. A failed, undecided, crashed or timed-out task (30
 minutes) fails the target, and so does a prepared model that holds a constant
 x, which is how an undriven input would reach the prover. The eight tasks run
-four at a time and take 152 s of wall time (``make formal``).
+four at a time and took 128 s of wall time on a shared machine (``make formal``).
 
 Vector queue
 ~~~~~~~~~~~~
