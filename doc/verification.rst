@@ -133,7 +133,7 @@ x, which is how an undriven input would reach the prover. The eight tasks run
 four at a time and took 128 s of wall time on a shared machine (``make formal``).
 Each proof was also run once by hand on a copy of the RTL with a planted
 fault, an arbiter that never gives the DMA its turn and a queue head that
-never selects slot 2, and both proofs failed.
+never selects slot 2, and neither proof passed.
 
 Vector queue
 ~~~~~~~~~~~~
