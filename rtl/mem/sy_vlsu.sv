@@ -65,21 +65,23 @@ module sy_vlsu
   end
 
   // HELPERS
-  function automatic stripe_t rotate_left(input stripe_t value, input logic [POS_W-1:0] amount);
-    stripe_t result;
+  function automatic vbytes_t rotate_left(input vbytes_t value, input logic [IDX_W-1:0] amount);
+    vbytes_t result;
     result = value;
-    for (int s = 0; s < POS_W; s++) begin
+    for (int s = 0; s < IDX_W; s++) begin
       if (amount[s]) begin
-        result = (result << (8 * (2 ** s))) | (result >> (8 * (STRIPE - 2 ** s)));
+        result = (result << (8 * (2 ** s))) | (result >> (8 * (VBYTES - 2 ** s)));
       end
     end
     return result;
   endfunction
 
+  // The widest step goes first, so that the later steps only build the bytes
+  // that reach the low VBYTES of the result.
   function automatic stripe_t rotate_right(input stripe_t value, input logic [POS_W-1:0] amount);
     stripe_t result;
     result = value;
-    for (int s = 0; s < POS_W; s++) begin
+    for (int s = POS_W - 1; s >= 0; s--) begin
       if (amount[s]) begin
         result = (result >> (8 * (2 ** s))) | (result << (8 * (STRIPE - 2 ** s)));
       end
@@ -187,7 +189,7 @@ module sy_vlsu
   logic [    VBYTES-1:0] eng_sel_q;
   logic [DTCM_BANKS-1:0] eng_req_q;
   logic [     ROW_W-1:0] eng_row_q      [DTCM_BANKS];
-  logic                  eng_last_q;
+  logic                  eng_last;
   logic                  eng_load;
   logic                  eng_free;
   logic                  eng_slot_d;
@@ -201,19 +203,25 @@ module sy_vlsu
   logic [     N_VLS-1:0] slot_done;
 
   // STRIDED ADDRESS EXPANSION
-  // Byte j of the vector sits at base + (j >> e) * stride + (j mod 2^e). The
-  // element products come from 2^LO_W small multiples, shifted for the high part.
-  logic                  chain_ready;
-  logic                  issue_slot;
-  logic                  issue_strided;
-  logic                  expand_slot;
-  logic [    ADDR_W-1:0] expand_base;
-  logic [    ADDR_W-1:0] expand_stride;
-  logic [           1:0] expand_size;
-  logic [    ADDR_W-1:0] low_product    [      LO_N];
-  logic [    ADDR_W-1:0] high_base      [      HI_N];
-  logic [    ADDR_W-1:0] elem_addr      [    VBYTES];
-  logic [    ADDR_W-1:0] byte_addr      [    VBYTES];
+  // Byte j of the vector sits at base + (j >> e) * stride + (j mod 2^e). Each
+  // slot forms its 2^LO_W small multiples and its high bases (base, byte offset
+  // and the high part of the product) on its own, so the slot choice, which
+  // waits for the decode, only selects finished terms. Each byte then takes
+  // one high base and one small multiple by its size and adds them once.
+  localparam int unsigned OFFSETS = 4;  // byte offsets within a word
+
+  logic              chain_ready;
+  logic              issue_slot;
+  logic              issue_strided;
+  logic              expand_slot;
+  logic [       1:0] expand_size;
+  logic [ADDR_W-1:0] low_product   [  N_VLS] [   LO_N];
+  logic [ADDR_W-1:0] high_base     [  N_VLS] [OFFSETS] [HI_N];
+  logic [ADDR_W-1:0] expand_low    [   LO_N];
+  logic [ADDR_W-1:0] expand_high   [OFFSETS] [   HI_N];
+  logic [ADDR_W-1:0] byte_low      [ VBYTES];
+  logic [ADDR_W-1:0] byte_high     [ VBYTES];
+  logic [ADDR_W-1:0] byte_addr     [ VBYTES];
 
   // The expansion works on the first strided op at issue, or on the second
   // strided op of the packet in V1 while the first one runs. The choice comes
@@ -224,39 +232,51 @@ module sy_vlsu
       issue_slot = !issue_first;
     end
     expand_slot = chain_ready ? !eng_slot_q : issue_slot;
-    if (chain_ready) begin
-      expand_base   = slot_base_q[expand_slot];
-      expand_stride = slot_stride_q[expand_slot];
-      expand_size   = slot_size_q[expand_slot];
-    end else begin
-      expand_base   = op_i[expand_slot].s0[ADDR_W-1:0];
-      expand_stride = op_i[expand_slot].s1[ADDR_W-1:0];
-      expand_size   = op_i[expand_slot].op.body[9:8];
-    end
   end
 
   assign issue_strided = (is_live[0] && is_strided[0]) || (is_live[1] && is_strided[1]);
 
-  for (genvar i = 0; i < LO_N; i++) begin : g_low_product
-    assign low_product[i] = ADDR_W'(i) * expand_stride;
+  for (genvar k = 0; k < N_VLS; k++) begin : g_slot_terms
+    logic [ADDR_W-1:0] base;
+    logic [ADDR_W-1:0] stride;
+
+    assign base   = chain_ready ? slot_base_q[k] : op_i[k].s0[ADDR_W-1:0];
+    assign stride = chain_ready ? slot_stride_q[k] : op_i[k].s1[ADDR_W-1:0];
+
+    for (genvar l = 0; l < LO_N; l++) begin : g_low
+      assign low_product[k][l] = ADDR_W'(l) * stride;
+    end
+
+    for (genvar o = 0; o < OFFSETS; o++) begin : g_offset
+      for (genvar h = 0; h < HI_N; h++) begin : g_high
+        assign high_base[k][o][h] = base + ADDR_W'(o) + ADDR_W'(h * LO_N) * stride;
+      end
+    end
   end
 
-  for (genvar i = 0; i < HI_N; i++) begin : g_high_base
-    assign high_base[i] = expand_base + (low_product[i] << LO_W);
-  end
-
-  for (genvar i = 0; i < VBYTES; i++) begin : g_elem_addr
-    assign elem_addr[i] = high_base[i/LO_N] + low_product[i%LO_N];
-  end
+  assign expand_low  = low_product[expand_slot];
+  assign expand_high = high_base[expand_slot];
+  assign expand_size = chain_ready ? slot_size_q[expand_slot] : op_i[expand_slot].op.body[9:8];
 
   for (genvar j = 0; j < VBYTES; j++) begin : g_byte_addr
     always_comb begin
       unique case (expand_size)
-        2'd1:    byte_addr[j] = elem_addr[j/2] + ADDR_W'(j % 2);
-        2'd2:    byte_addr[j] = elem_addr[j/4] + ADDR_W'(j % 4);
-        default: byte_addr[j] = elem_addr[j];
+        2'd1: begin
+          byte_high[j] = expand_high[j%2][(j/2)/LO_N];
+          byte_low[j]  = expand_low[(j/2)%LO_N];
+        end
+        2'd2: begin
+          byte_high[j] = expand_high[j%4][(j/4)/LO_N];
+          byte_low[j]  = expand_low[(j/4)%LO_N];
+        end
+        default: begin
+          byte_high[j] = expand_high[0][j/LO_N];
+          byte_low[j]  = expand_low[j%LO_N];
+        end
       endcase
     end
+
+    assign byte_addr[j] = byte_high[j] + byte_low[j];
   end
 
   assign issue  = issue_i && ready_o;
@@ -294,10 +314,14 @@ module sy_vlsu
   logic [     ROW_W-1:0] pick_bank_row[DTCM_BANKS];
   logic [DTCM_BANKS-1:0] pick_req;
   logic [    VBYTES-1:0] pick_sel;
-  logic                  pick_last;
 
-  assign pick_update = eng_fill_q || (cycle_gnt && eng_on && !eng_last_q);
-  assign pick_pend   = eng_pend_q & ~eng_sel_q;
+  assign pick_update = eng_fill_q || (cycle_gnt && eng_on && !eng_last);
+  assign pick_pend = eng_pend_q & ~eng_sel_q;
+
+  // The last-pick flag is read back from the pending and selected bytes
+  // instead of being registered with them, which keeps the reduction over the
+  // new selection out of the selection cycle.
+  assign eng_last = pick_pend == '0;
 
   for (genvar j = 0; j < VBYTES; j++) begin : g_pick_byte
     assign pick_bank[j] = eng_addr_q[j][OFF_W+:SEL_W];
@@ -320,8 +344,6 @@ module sy_vlsu
       end
     end
   end
-
-  assign pick_last = (pick_pend & ~pick_sel) == '0;
 
   // STRIDED STORE SCATTER
   vbytes_t              eng_data;
@@ -346,8 +368,11 @@ module sy_vlsu
   // BANK REQUESTS
   stripe_t c_wdata[N_VLS];
 
+  // Contiguous store data is rotated within the vector and repeated along the
+  // row. The bytes outside the byte enables then hold copies, which the banks
+  // and the write trace ignore.
   for (genvar k = 0; k < N_VLS; k++) begin : g_contiguous_data
-    assign c_wdata[k] = rotate_left(stripe_t'(sdata_q[k]), c_pos_q[k]);
+    assign c_wdata[k] = {(STRIPE / VBYTES) {rotate_left(sdata_q[k], c_pos_q[k][IDX_W-1:0])}};
   end
 
   for (genvar b = 0; b < DTCM_BANKS; b++) begin : g_request
@@ -382,7 +407,7 @@ module sy_vlsu
 
   for (genvar k = 0; k < N_VLS; k++) begin : g_done
     assign slot_done[k] = cycle_gnt && active[k] &&
-        (!slot_strided_q[k] || (eng_slot_q == 1'(k) && eng_last_q));
+        (!slot_strided_q[k] || (eng_slot_q == 1'(k) && eng_last));
   end
 
   assign slot_pend_d = slot_pend_q & ~slot_done;
@@ -398,7 +423,7 @@ module sy_vlsu
   // make, so their wide load enable never waits for the bank grant. The byte
   // positions of the running op are kept apart for its last cycles.
   assign eng_free = !eng_fill_q &&
-      (eng_last_q || !slot_pend_q[eng_slot_q] || !slot_strided_q[eng_slot_q]);
+      (eng_last || !slot_pend_q[eng_slot_q] || !slot_strided_q[eng_slot_q]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -412,7 +437,6 @@ module sy_vlsu
       eng_pend_q     <= '0;
       eng_sel_q      <= '0;
       eng_req_q      <= '0;
-      eng_last_q     <= 1'b0;
     end else begin
       if (issue) begin
         v1_valid_q     <= is_live != '0;
@@ -432,12 +456,10 @@ module sy_vlsu
         eng_pend_q <= '1;
         eng_sel_q  <= '0;
         eng_req_q  <= '0;
-        eng_last_q <= 1'b0;
       end else if (pick_update) begin
         eng_pend_q <= pick_pend;
         eng_sel_q  <= pick_sel;
         eng_req_q  <= pick_req;
-        eng_last_q <= pick_last;
       end
     end
   end
@@ -609,7 +631,7 @@ module sy_vlsu
   `SY_ASSERT(packet_requests_held, v1_valid_q && !cycle_gnt |=> $stable(v_req_o))
   `SY_ASSERT_KNOWN(issue_known, issue_i)
   `SY_ASSERT_KNOWN(grant_known, v_gnt_i)
-  `SY_COVER(strided_multi_cycle, eng_on && cycle_gnt && !eng_last_q)
+  `SY_COVER(strided_multi_cycle, eng_on && cycle_gnt && !eng_last)
   `SY_COVER(slots_serialized, v1_valid_q && slot_pend_q == '1 && active != '1)
   `SY_COVER(fill_hidden, eng_fill_q && v1_valid_q && !eng_on && cycle_gnt)
 `endif
