@@ -33,7 +33,8 @@ module sy_vmac
 
   localparam int unsigned X_W = 17;  // multiplicand, one bit wider to hold a negated int16
   localparam int unsigned Y_W = 16;
-  localparam int unsigned PROD_W = 32;
+  localparam int unsigned HALF_W = Y_W / 2;
+  localparam int unsigned PART_W = X_W + HALF_W;  // x times one byte of y
   localparam int unsigned SUM_W = 33;
   localparam int unsigned SLICE_W = 16;
   localparam int unsigned SLICES = ACC_LANE_W / SLICE_W;
@@ -188,19 +189,28 @@ module sy_vmac
   end
 
   // V1 MULTIPLY
-  logic [LANES-1:0][PROD_W-1:0] product0;
-  logic [LANES-1:0][PROD_W-1:0] product1;
+  // Each product is split at the middle of y. V1 forms x times the unsigned
+  // low byte and x times the signed high byte, and V2 adds the four parts of
+  // a lane, so the final carry chain of each multiplier moves out of V1.
+  logic [LANES-1:0][PART_W-1:0] low0;
+  logic [LANES-1:0][PART_W-1:0] high0;
+  logic [LANES-1:0][PART_W-1:0] low1;
+  logic [LANES-1:0][PART_W-1:0] high1;
 
   for (genvar i = 0; i < LANES; i++) begin : g_multiply
-    assign product0[i] = $signed(v1_x0_q[i]) * $signed(v1_y0_q[i]);
-    assign product1[i] = $signed(v1_x1_q[i]) * $signed(v1_y1_q[i]);
+    assign low0[i]  = $signed(v1_x0_q[i]) * $signed({1'b0, v1_y0_q[i][HALF_W-1:0]});
+    assign high0[i] = $signed(v1_x0_q[i]) * $signed(v1_y0_q[i][Y_W-1:HALF_W]);
+    assign low1[i]  = $signed(v1_x1_q[i]) * $signed({1'b0, v1_y1_q[i][HALF_W-1:0]});
+    assign high1[i] = $signed(v1_x1_q[i]) * $signed(v1_y1_q[i][Y_W-1:HALF_W]);
   end
 
   // V2 REGISTER
   logic                              v2_valid_q;
   mac_ctrl_t                         v2_ctrl_q;
-  logic      [LANES-1:0][PROD_W-1:0] v2_product0_q;
-  logic      [LANES-1:0][PROD_W-1:0] v2_product1_q;
+  logic      [LANES-1:0][PART_W-1:0] v2_low0_q;
+  logic      [LANES-1:0][PART_W-1:0] v2_high0_q;
+  logic      [LANES-1:0][PART_W-1:0] v2_low1_q;
+  logic      [LANES-1:0][PART_W-1:0] v2_high1_q;
   logic      [SEQ_W-1:0]             v2_seq_q;
   logic                              v2_forward_q;  // V3 writes the accumulator that V2 reads
 
@@ -214,11 +224,13 @@ module sy_vmac
 
   always_ff @(posedge clk_i) begin
     if (v1_valid_q) begin
-      v2_ctrl_q     <= v1_ctrl_q;
-      v2_product0_q <= product0;
-      v2_product1_q <= product1;
-      v2_seq_q      <= v1_seq_q;
-      v2_forward_q  <= v2_valid_q && v2_ctrl_q.acc_write && v2_ctrl_q.ac == v1_ctrl_q.ac;
+      v2_ctrl_q    <= v1_ctrl_q;
+      v2_low0_q    <= low0;
+      v2_high0_q   <= high0;
+      v2_low1_q    <= low1;
+      v2_high1_q   <= high1;
+      v2_seq_q     <= v1_seq_q;
+      v2_forward_q <= v2_valid_q && v2_ctrl_q.acc_write && v2_ctrl_q.ac == v1_ctrl_q.ac;
     end
   end
 
@@ -227,7 +239,12 @@ module sy_vmac
   logic [LANES-1:0][SUM_W-1:0] partial;
 
   for (genvar i = 0; i < LANES; i++) begin : g_partial
-    assign partial[i] = SUM_W'($signed(v2_product0_q[i])) + SUM_W'($signed(v2_product1_q[i]));
+    logic [SUM_W-1:0] low_part;
+    logic [SUM_W-1:0] high_part;
+
+    assign low_part   = SUM_W'($signed(v2_low0_q[i])) + SUM_W'($signed(v2_low1_q[i]));
+    assign high_part  = SUM_W'($signed(v2_high0_q[i])) + SUM_W'($signed(v2_high1_q[i]));
+    assign partial[i] = low_part + (high_part << HALF_W);
   end
 
   // ACCUMULATOR READ (V2)
@@ -277,7 +294,10 @@ module sy_vmac
 
   // V3 ACCUMULATE OR MOVE
   for (genvar i = 0; i < LANES; i++) begin : g_accumulate
-    logic signed [ACC_LANE_W-1:0] addend;
+    logic [SUM_W:0] low_sum;
+    logic [ACC_LANE_W-SUM_W-1:0] high_acc;
+    logic [ACC_LANE_W-SUM_W-1:0] high_sum;
+    logic [1:0] high_step;  // carry out of the low add, sign of the partial sum
     logic signed [ACC_LANE_W-1:0] shifted;
     logic [ACC_LANE_W-1:0] below_shift;
     logic [ACC_LANE_W-1:0] below_half;
@@ -288,12 +308,25 @@ module sy_vmac
     logic fits;
     logic [SLICE_W-1:0] slice_out;
 
-    assign addend = ACC_LANE_W'($signed(v3_partial_q[i]));
+    // The partial sum only adds its sign above bit SUM_W-1, so the high bits
+    // of the accumulator step by one at most. Both steps are formed beside the
+    // low add and picked by its carry, which keeps the carry chain at SUM_W bits.
+    assign low_sum   = {1'b0, v3_acc_q[i][SUM_W-1:0]} + {1'b0, v3_partial_q[i]};
+    assign high_acc  = v3_acc_q[i][ACC_LANE_W-1:SUM_W];
+    assign high_step = {low_sum[SUM_W], v3_partial_q[i][SUM_W-1]};
+
+    always_comb begin
+      unique case (high_step)
+        2'b10:   high_sum = high_acc + 1'b1;
+        2'b01:   high_sum = high_acc - 1'b1;
+        default: high_sum = high_acc;
+      endcase
+    end
 
     always_comb begin
       acc_new[i] = v3_acc_q[i];
       if (v3_ctrl_q.mac) begin
-        acc_new[i] = v3_acc_q[i] + addend;
+        acc_new[i] = {high_sum, low_sum[SUM_W-1:0]};
       end else if (v3_ctrl_q.write_in) begin
         for (int s = 0; s < SLICES; s++) begin
           if (v3_ctrl_q.slice == 2'(s)) begin
