@@ -119,25 +119,6 @@ module sy_vlsu
     return {valid[0], pick[0]};
   endfunction
 
-  // The lowest valid entry wins. The choice is a tree of muxes, so no carry
-  // runs along the bytes.
-  function automatic logic [ROW_W-1:0] first_row(input logic [VBYTES-1:0] valid_in,
-                                                 input logic [ROW_W-1:0] rows[VBYTES]);
-    logic [VBYTES-1:0] valid;
-    logic [ ROW_W-1:0] pick  [VBYTES];
-    valid = valid_in;
-    pick  = rows;
-    for (int s = 1; s < VBYTES; s = s * 2) begin
-      for (int i = 0; i < VBYTES; i = i + 2 * s) begin
-        if (!valid[i]) begin
-          pick[i] = pick[i+s];
-        end
-        valid[i] = valid[i] | valid[i+s];
-      end
-    end
-    return pick[0];
-  endfunction
-
   // ISSUE DECODE
   logic [N_VLS-1:0] is_live;
   logic [N_VLS-1:0] is_store;
@@ -329,6 +310,7 @@ module sy_vlsu
   logic [     SEL_W-1:0] pick_bank    [    VBYTES];
   logic [     ROW_W-1:0] pick_row     [    VBYTES];
   logic [    VBYTES-1:0] pick_hit     [DTCM_BANKS];
+  logic [    VBYTES-1:0] pick_oldest  [DTCM_BANKS];
   logic [     ROW_W-1:0] pick_bank_row[DTCM_BANKS];
   logic [DTCM_BANKS-1:0] pick_req;
   logic [    VBYTES-1:0] pick_sel;
@@ -352,9 +334,15 @@ module sy_vlsu
       assign pick_hit[b][j] = pick_pend[j] && (pick_bank[j] == SEL_W'(b));
     end
 
-    // A bank without a pending byte gets some byte's row, which no request uses
+    assign pick_oldest[b] = pick_hit[b] & (~pick_hit[b] + VBYTES'(1));
     assign pick_req[b] = pick_hit[b] != '0;
-    assign pick_bank_row[b] = first_row(pick_hit[b], pick_row);
+
+    always_comb begin
+      pick_bank_row[b] = '0;
+      for (int j = 0; j < VBYTES; j++) begin
+        pick_bank_row[b] |= pick_oldest[b][j] ? pick_row[j] : '0;
+      end
+    end
   end
 
   // STRIDED STORE SCATTER
