@@ -446,15 +446,21 @@ module tb_axi_master
                     cache: 4'b0011, prot: 3'b000};
           aw_valid_q <= 1'b1;
           do next_edge(CH_AW, taken); while (!taken && rst_ni);
-          aw_valid_q <= 1'b0;
           bursts_out++;
           offset = (offset + StreamBeats * BEAT_BYTES) % span;
-          while (bursts_out > bursts_written + 1 && rst_ni) @(posedge clk_i);
+
+          // Valid drops only before a wait, never low and high in one time step.
+          if (bursts_out > bursts_written + 1) begin
+            aw_valid_q <= 1'b0;
+            while (bursts_out > bursts_written + 1 && rst_ni) @(posedge clk_i);
+          end
         end
+        aw_valid_q <= 1'b0;
       end
       begin : stream_w
         while (rst_ni && (!traffic_stop || bursts_written < bursts_out)) begin
           if (bursts_written == bursts_out) begin
+            w_valid_q <= 1'b0;
             @(posedge clk_i);
             continue;
           end
@@ -463,11 +469,14 @@ module tb_axi_master
                      last: beat == StreamBeats - 1};
             w_valid_q <= 1'b1;
             do next_edge(CH_W, taken); while (!taken && rst_ni);
-            w_valid_q <= 1'b0;
-            repeat (every - 1) @(posedge clk_i);
+            if (every > 1) begin
+              w_valid_q <= 1'b0;
+              repeat (every - 1) @(posedge clk_i);
+            end
           end
           bursts_written++;
         end
+        w_valid_q <= 1'b0;
       end
       begin : stream_b
         // The W branch writes the shared taken at the same rising edge, so B keeps its own.
