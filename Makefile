@@ -77,8 +77,12 @@ COVERAGE_DIR := $(abspath $(WORK_DIR))/coverage
 COVERAGE_RUN := $(PYTHON) dv/run_tests.py --sim verilator --coverage --jobs $(COVERAGE_JOBS) \
   --rtl-dir $(RTL_DIR) --work-dir $(COVERAGE_DIR) --builds "$(COVERAGE_BUILDS)"
 
+# Case folders are cleared and the Verilator builds kept, which Verilator
+# reuses while their sources and options are unchanged.
 coverage:
-	rm -rf $(COVERAGE_DIR)
+	mkdir -p $(COVERAGE_DIR)
+	find $(COVERAGE_DIR) -mindepth 2 -maxdepth 2 ! -name verilator-coverage -exec rm -rf {} +
+	rm -f $(COVERAGE_DIR)/merged.dat
 	status=0; \
 	$(COVERAGE_RUN) --seeds "$(SEED)" || status=1; \
 	$(COVERAGE_RUN) --seeds "$(RANDOM_SEEDS)" --tests random_prog || status=1; \
