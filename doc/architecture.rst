@@ -74,7 +74,7 @@ Pipeline
      - parallel-bit scan, packet assembly, loop decisions, loop-buffer read and capture, sequence tag
    * - DC
      - ``sy_dispatch``, ``sy_decode``
-     - op decode, class crossbar, legality, ``.new`` candidates, collision matrix
+     - op decode, class crossbar, legality, ``.new`` candidates, collision matrix, one-hot register read selects
    * - EX1
      - ``sy_salu``, ``sy_branch``, ``sy_sls``, ``sy_vcap``, ``sy_ctrl``
      - register read, SALU, guards, branch resolution, addresses, vector operand capture, commit decision
@@ -86,7 +86,7 @@ Pipeline
      - load alignment and write-back
    * - VR
      - ``sy_vissue``
-     - queue head, vector and lane-predicate register read, issue
+     - queue head, vector and lane-predicate register read, VALU decode and adder operands, issue
    * - V1..V3
      - ``sy_valu``, ``sy_vperm``, ``sy_vmac``, ``sy_vlsu``
      - unit stages. A result of latency L is written at the end of VR + L - 1

@@ -5,18 +5,19 @@ module sy_sls
   import sy_pkg::*;
 #(
     parameter int unsigned VLEN       = 128,
-    parameter int unsigned DTCM_BYTES = 65536,
-    parameter int unsigned N_SALU     = 1
+    parameter int unsigned DTCM_BYTES = 65536
 ) (
     input logic clk_i,
     input logic rst_ni,
     input sls_op_t op_i,
     input logic [SEQ_W-1:0] seq_i,
     input logic ex_valid_i,
-    input logic [XLEN-1:0] regs_i[NUM_SREGS],
+    input logic [XLEN-1:0] base_i,  // register ra
+    input logic [XLEN-1:0] rs_value_i,  // register rs, before .new
     input logic [NUM_PREDS-1:0] preds_i,
-    input logic [NUM_PREDS-1:0] preds_new_i,
-    input salu_res_t salu_res_i[N_SALU],
+    input logic [MAX_SALU-1:0] cand_pass_i,  // SALU guards judged on the old predicates
+    input logic [MAX_SALU-1:0] cand_pval_i,  // SALU predicate results
+    input salu_res_t [MAX_SALU-1:0] salu_res_i,
     input logic commit_i,
     // verilator lint_off UNUSEDSIGNAL
     // Only the flush flag matters here, fetch uses the rest.
@@ -92,16 +93,19 @@ module sy_sls
   logic [XLEN-1:0] addr;
   logic            misaligned;
   logic            to_dtcm;
+  logic            sum_to_dtcm;
   logic [XLEN-1:0] store_value;
   logic [XLEN-1:0] store_lanes;
   logic [     3:0] store_be;
   logic [XLEN-1:0] vext_addr;
 
-  assign pass   = ex_valid_i && op_i.valid && guard_pass(op_i.guard, preds_i, preds_new_i);
+  assign pass = ex_valid_i && op_i.valid && guard_pass_new(
+      op_i.guard, preds_i, cand_pass_i, cand_pval_i
+  );
   assign is_mem = op_i.fn != SL_VEXT;
-  assign base   = regs_i[op_i.ra];
-  assign sum    = base + op_i.off;
-  assign addr   = op_i.postinc ? base : sum;
+  assign base = base_i;
+  assign sum = base + op_i.off;
+  assign addr = op_i.postinc ? base : sum;
 
   always_comb begin
     unique case (op_i.size)
@@ -111,17 +115,40 @@ module sy_sls
     endcase
   end
 
-  assign to_dtcm = addr[XLEN-1:DTCM_AW] == '0;
+  // DTCM RANGE
+  // The check does not wait for the full sum, because it decides the AXI hold
+  // and with it the commit. The offset is a short signed immediate, so the
+  // upper part of the sum is zero for one value of the upper base bits, set by
+  // the offset sign and the carry out of the lower part.
+  logic [XLEN-1:DTCM_AW] base_upper;
+  logic                  upper_zero;
+  logic                  upper_one;
+  logic                  upper_ones;
+  logic                  low_carry;
+  logic                  off_negative;
 
-  // The store data takes the .new value of a passing SALU candidate.
+  assign base_upper   = base[XLEN-1:DTCM_AW];
+  assign upper_zero   = base_upper == '0;
+  assign upper_one    = base_upper == (XLEN - DTCM_AW)'(1);
+  assign upper_ones   = base_upper == '1;
+  assign low_carry    = 1'(({1'b0, base[DTCM_AW-1:0]} + {1'b0, op_i.off[DTCM_AW-1:0]}) >> DTCM_AW);
+  assign off_negative = op_i.off[XLEN-1];
+
   always_comb begin
-    store_value = regs_i[op_i.rs];
-    for (int k = 0; k < N_SALU; k++) begin
-      if (op_i.rs_new && op_i.rs_cand[k] && salu_res_i[k].pass && salu_res_i[k].wr_reg) begin
-        store_value = salu_res_i[k].data;
-      end
+    if (low_carry) begin
+      sum_to_dtcm = off_negative ? upper_zero : upper_ones;
+    end else begin
+      sum_to_dtcm = off_negative ? upper_one : upper_zero;
     end
   end
+
+  assign to_dtcm = op_i.postinc ? upper_zero : sum_to_dtcm;
+
+  assign store_value = new_value(op_i.rs_new, rs_value_i, op_i.rs_cand, salu_res_i);
+
+  // The store register is read through its one-hot select instead.
+  logic unused_rs;
+  assign unused_rs = ^op_i.rs;
 
   always_comb begin
     unique case (op_i.size)
@@ -176,9 +203,10 @@ module sy_sls
         AX_IDLE: begin
           if (axi_start) begin
             ax_state_q <= AX_WAIT;
-            ax_addr_q  <= addr;
-            ax_seq_q   <= seq_i;
           end
+          // taken in every idle cycle, so the late start enables only the state
+          ax_addr_q <= addr;
+          ax_seq_q  <= seq_i;
         end
         AX_WAIT: begin
           if (axi_done) begin
@@ -360,6 +388,9 @@ module sy_sls
   `SY_ASSERT(bank_wait_bound, ex2_stall |-> bank_wait_q < 3'd3)
   `SY_ASSERT_KNOWN(dtcm_gnt_known, dtcm_req_o.req && dtcm_gnt_i)
   `SY_ASSERT_KNOWN(ld_wr_known, ld_wr_o.we)
+  `SY_ASSERT(to_dtcm_exact, op_i.valid && is_mem |-> to_dtcm == (addr[XLEN-1:DTCM_AW] == '0))
+  `SY_ASSERT(off_short,
+             op_i.valid |-> op_i.off[XLEN-1:DTCM_AW] == {(XLEN - DTCM_AW) {off_negative}})
   // verilator lint_on SYNCASYNCNET
 `endif
 
