@@ -12,7 +12,7 @@ SYNTH_UNITS := sy_fetch sy_dispatch sy_scalar_rf sy_pred_rf sy_salu sy_branch \
 SYNTH_DIR := $(WORK_DIR)/synth
 SYNTH_SDC ?= syn/$(TOP).sdc
 SYNTH_LIST ?= $(RTL_DIR)/sy_dsp.f
-SYNTH_THREADS ?= $(shell nproc)
+SYNTH_THREADS ?= 4
 
 # Slow corner, RVT cells, with the cells the layout flow bars
 SYNTH_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
