@@ -23,7 +23,7 @@ export SIM SIM_FLAGS SIM_RANDOM_INIT $(addprefix PARAMS_,$(BUILDS))
 LINT_TARGETS := $(addprefix lint-,$(BUILDS))
 ELAB_TARGETS := $(addprefix elab-,$(BUILDS))
 
-.PHONY: lint elab unit test random mutants synth pnr equiv gates clean $(LINT_TARGETS) $(ELAB_TARGETS)
+.PHONY: lint elab unit test random coverage mutants synth pnr equiv gates clean $(LINT_TARGETS) $(ELAB_TARGETS)
 
 # LINT
 lint: $(addprefix lint-,$(BUILD))
@@ -104,16 +104,49 @@ unit:
 	  $(SIM_TOP) tb $(SIM_SEED) 1
 	cd $(UNIT_DIR) && $(SIM) $(SIM_FLAGS) -F $(CURDIR)/dv/unit/dtcm/files.f $(CURDIR)/dv/unit/dtcm/tb_dtcm.sv \
 	  -GVLEN=1024 -GDTCM_BYTES=262144 -GDTCM_BANKS=16 -GDTCM_BANK_W=128 -GITCM_BYTES=65536 $(SIM_TOP) tb $(SIM_SEED) 2
+	$(PYTHON) dv/unit/valu/vectors.py --vlen 128 --seed $(SEED) --output $(UNIT_DIR)/valu_128.txt
+	cd $(UNIT_DIR) && $(SIM) $(SIM_FLAGS) -F $(CURDIR)/dv/unit/valu/valu.f $(SIM_TOP) tb_valu $(SIM_SEED) 1 \
+	  +vectors=valu_128.txt
+	$(PYTHON) dv/unit/valu/vectors.py --vlen 1024 --rounds 40 --seed $(SEED) --output $(UNIT_DIR)/valu_1024.txt
+	cd $(UNIT_DIR) && $(SIM) $(SIM_FLAGS) -F $(CURDIR)/dv/unit/valu/valu.f -GVLEN=1024 $(SIM_TOP) tb_valu \
+	  $(SIM_SEED) 1 +vectors=valu_1024.txt
 
 # RANDOM PROGRAMS
 random:
 	$(PYTHON) dv/run_tests.py --rtl-dir $(RTL_DIR) --work-dir $(WORK_DIR)/random --builds "$(BUILD)" --seeds "$(RANDOM_SEEDS)" --tests random_prog
 
+# FORMAL
+# Every task of every proof in dv/formal, four at a time. A failed, undecided
+# or timed-out task fails the target.
+.PHONY: formal
+formal:
+	$(PYTHON) dv/formal/run.py --work-dir $(abspath $(WORK_DIR))/formal --jobs 4
+
+# COVERAGE
+# Verilator runs the suite and the random programs with line, branch and user
+# coverage, and the report fails below either threshold or on a missed cover point.
+COVERAGE_BUILDS ?= small large
+COVERAGE_JOBS ?= 4
+COVERAGE_LINE_MIN := 90
+COVERAGE_BRANCH_MIN := 90
+COVERAGE_DIR := $(abspath $(WORK_DIR))/coverage
+COVERAGE_RUN := $(PYTHON) dv/run_tests.py --sim verilator --coverage --jobs $(COVERAGE_JOBS) \
+  --rtl-dir $(RTL_DIR) --work-dir $(COVERAGE_DIR) --builds "$(COVERAGE_BUILDS)"
+
+coverage:
+	rm -rf $(COVERAGE_DIR)
+	status=0; \
+	$(COVERAGE_RUN) --seeds "$(SEED)" || status=1; \
+	$(COVERAGE_RUN) --seeds "$(RANDOM_SEEDS)" --tests random_prog || status=1; \
+	$(PYTHON) dv/coverage/report.py --work-dir $(COVERAGE_DIR) --builds "$(COVERAGE_BUILDS)" \
+	  --rtl-dir $(RTL_DIR) --line-min $(COVERAGE_LINE_MIN) --branch-min $(COVERAGE_BRANCH_MIN) || status=1; \
+	exit $$status
+
 # MUTANTS
 # Each row of the mutant table is applied to a copy of the committed RTL and
 # run against its own test on the small build.
 mutants:
-	$(PYTHON) dv/mutants/run.py --build small --seed 1 --work-dir $(abspath $(WORK_DIR))/mutants
+	$(PYTHON) dv/mutants/run.py --build small --seed 1 --jobs 4 --work-dir $(abspath $(WORK_DIR))/mutants
 
 clean:
 	rm -rf $(WORK_DIR)

@@ -217,6 +217,55 @@ package sy_pkg;
     VL_NOT  = 3'd4
   } vlogic_fn_e;
 
+  // VALU WORD SLICE
+  localparam int unsigned VALU_WORD_W = 32;
+  localparam int unsigned VALU_WORD_BYTES = VALU_WORD_W / 8;
+  localparam int unsigned VALU_COUNT_W = 6;
+
+  typedef struct packed {
+    logic       elem8;         // one of elem8, elem16 and elem32 is set
+    logic       elem16;        // int16 or complex int16 elements
+    logic       elem32;
+    logic       carry_lo;      // carry into elements that start in bits 15:0
+    logic       carry_hi;      // carry into elements that start in bits 31:16
+    logic       unsigned_cmp;
+    logic       sat;
+    logic       sel_sum;
+    logic       sel_abs;
+    logic       sel_avg;
+    logic       sel_min;
+    logic       sel_max;
+    logic       sel_right;
+    logic       sel_left;
+    logic       sel_logic;
+    logic       left_sat;
+    logic       arith_shift;
+    rnd_e       rnd;
+    vlogic_fn_e logic_fn;
+    cond_e      cond;
+  } valu_ctrl_t;
+
+  // Shift count and bit masks of one 32-bit word, the same for every word
+  typedef struct packed {
+    logic [VALU_COUNT_W-1:0] right_count;   // at most the element width + 1
+    logic [VALU_COUNT_W-1:0] left_count;    // at most the element width
+    logic [VALU_WORD_W-1:0]  half_mask;     // bit n-1 of each element
+    logic [VALU_WORD_W-1:0]  sticky_mask;   // bits below n-1
+    logic [VALU_WORD_W-1:0]  lsb_mask;      // bit n
+    logic [VALU_WORD_W-1:0]  left_mask;     // bits that a saturating left shift must match
+    logic                    right_over;    // n = width + 1, half bit is the sign extension
+    logic                    right_beyond;  // n >= width, result bit 0 is the sign extension
+    logic                    left_full;     // n = width, only zero shifts without overflow
+    // Stage selects of the shifters, for the bits whose source lies outside
+    // an int8 element only (8) or outside int8 and int16 elements (16)
+    logic [VALU_COUNT_W-1:0] right_take8;
+    logic [VALU_COUNT_W-1:0] right_fill8;
+    logic [VALU_COUNT_W-1:0] right_take16;
+    logic [VALU_COUNT_W-1:0] right_fill16;
+    logic [VALU_COUNT_W-1:0] left_take8;
+    logic [VALU_COUNT_W-1:0] left_take16;
+  } valu_shift_t;
+
   // CONTROL REGISTERS
   typedef enum logic [CREG_AW-1:0] {
     CR_CSR    = 6'd0,
@@ -431,6 +480,17 @@ package sy_pkg;
   localparam int unsigned N_WSRC = 11;
   typedef logic [N_WSRC-1:0][N_WSRC-1:0] coll_t;  // [i][j], i < j: same destination
 
+  // one-hot scalar register read selects, decoded in DC for the EX1 read ports
+  typedef struct packed {
+    logic [MAX_SALU-1:0][NUM_SREGS-1:0] salu_a;
+    logic [MAX_SALU-1:0][NUM_SREGS-1:0] salu_b;
+    logic [NUM_SREGS-1:0]               ctl_a;
+    logic [NUM_SREGS-1:0]               sls_a;
+    logic [NUM_SREGS-1:0]               sls_s;
+    logic [2+N_VLS-1:0][NUM_SREGS-1:0]  vop_s0;  // VALU, VMAC, then the VLS slots
+    logic [2+N_VLS-1:0][NUM_SREGS-1:0]  vop_s1;
+  } rd_sel_t;
+
   // DECODE TO EX1
   typedef struct packed {
     logic                    valid;
@@ -448,6 +508,7 @@ package sy_pkg;
     vop_t                    vmac;
     vop_t [N_VLS-1:0]        vls;
     coll_t                   coll;
+    rd_sel_t                 rd_sel;
   } dec_pkt_t;
 
   // EX1 RESULTS
@@ -552,6 +613,39 @@ package sy_pkg;
     logic value;
     value = g.is_new ? preds_new[g.idx] : preds[g.idx];
     return !g.en || (value ^ g.neg);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // A .new guard takes the predicate result of its SALU candidate directly,
+  // which keeps the compare off the 8-way select of the updated predicates.
+  // The candidate's own guard is judged on the old predicates.
+  function automatic logic guard_pass_new(input guard_t g, input logic [NUM_PREDS-1:0] preds,
+                                          input logic [MAX_SALU-1:0] cand_pass,
+                                          input logic [MAX_SALU-1:0] cand_pval);
+    logic value;
+    value = preds[g.idx];
+    for (int unsigned k = 0; k < MAX_SALU; k++) begin
+      if (g.is_new && g.cand[k] && cand_pass[k]) begin
+        value = cand_pval[k];
+      end
+    end
+    return !g.en || (value ^ g.neg);
+  endfunction
+
+  // A .new source takes the data of a passing SALU candidate that writes a
+  // register. The collision check makes two such candidates an exception.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [XLEN-1:0] new_value(input logic is_new, input logic [XLEN-1:0] plain,
+                                                input logic [MAX_SALU-1:0] cand,
+                                                input salu_res_t [MAX_SALU-1:0] res);
+    logic [XLEN-1:0] value;
+    value = plain;
+    for (int unsigned k = 0; k < MAX_SALU; k++) begin
+      if (is_new && cand[k] && res[k].pass && res[k].wr_reg) begin
+        value = res[k].data;
+      end
+    end
+    return value;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
