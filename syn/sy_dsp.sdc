@@ -15,7 +15,10 @@ set_output_delay -clock clk -max $output_max [all_outputs]
 set_output_delay -clock clk -min 0.0 [all_outputs]
 
 # RESET
-# The reset is unbuffered before placement, so only data pins are timed until
-# the reset tree is built.
+# rst_ni is asynchronous at the top and reaches only the reset synchronizer.
+# The reset net is unbuffered until placement builds its tree, so only data
+# pins are timed before then. The layout drops the exception on the clear and
+# preset pins before the clock tree step (reset_timing.tcl), and in a unit,
+# where rst_ni is the synchronized reset, the one on rst_ni as well.
 set_false_path -from [get_ports rst_ni]
 set_false_path -to [all_registers -async_pins]
