@@ -197,17 +197,22 @@ module sy_fetch
 
   // BACK-EDGE FOLLOWING
   // Without the body in the loop buffer, F0 jumps to the start lines once the
-  // end line and the line after it are requested, then leaves the next pass
-  // to the buffer.
+  // lines of the end packet are requested, then leaves the next pass to the
+  // buffer.
   logic [        1:0] followed_q;
+  logic [        1:0] followed;
   logic [        1:0] follow_now;
   logic [LINE_AW-1:0] line_after;
+
+  // A taken branch truncates the buffer and may drop followed start lines, so
+  // a back-edge can be followed again after it.
+  assign followed = (redirect_i.valid || target_now) ? 2'b00 : followed_q;
 
   always_comb begin
     follow_now = '0;
     line_after = fetch_line + LINE_AW'(2);
     for (int n = 1; n >= 0; n--) begin
-      if (follow_ok[n] && !followed_q[n] &&
+      if (follow_ok[n] && !followed[n] &&
           (fetch_line == follow_end[n] || fetch_line == follow_end[n] + LINE_AW'(1))) begin
         follow_now = '0;
         follow_now[n] = 1'b1;
@@ -219,10 +224,8 @@ module sy_fetch
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       followed_q <= '0;
-    end else if (redirect_i.valid) begin
-      followed_q <= '0;
     end else begin
-      followed_q <= (followed_q | (follow_now & {2{fetch_gnt && fetch_to_buffer}})) & follow_ok;
+      followed_q <= (followed | (follow_now & {2{fetch_gnt && fetch_to_buffer}})) & follow_ok;
     end
   end
 

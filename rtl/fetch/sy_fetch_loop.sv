@@ -207,14 +207,46 @@ module sy_fetch_loop
     end
   end
 
-  // BACK-EDGE HINTS
+  // RETURNS
+  // A return reloads nothing, so each loop is judged again against the return
+  // target, as a flush judges it against the resume address. After a nested
+  // handler the flush judged it against the outer handler instead.
+  logic       ret;
+  logic [1:0] ret_fresh;
+
+  assign ret = commit_i.valid && commit_i.br_taken && commit_i.br_ret;
+
   always_comb begin
     for (int n = 0; n < 2; n++) begin
-      follow_ok_o[n] = live[n] && loop_q[n].known && loop_q[n].count > XLEN'(1) &&
-                       !loop_q[n].fresh && !loop_q[n].started && !loop_q[n].body &&
-                       !setup_pend[n];
-      follow_end_o[n] = loop_q[n].last[LINE_SHIFT+:LINE_AW];
-      follow_start_o[n] = loop_q[n].start[LINE_SHIFT+:LINE_AW];
+      ret_fresh[n] = commit_i.br_target <= loop_q[n].start;
+    end
+  end
+
+  // BACK-EDGE HINTS
+  // F0 follows once it has requested the pair that starts at the hint line or
+  // the pair after it. An end packet that starts its line fits in that line,
+  // so the hint is the line before and the pair that ends with the end line
+  // is enough. Otherwise the end line and the line after it are needed.
+  // In a flush cycle F0 already requests the restart lines, so the hints come
+  // from the committed loop registers that the flush loads.
+  always_comb begin
+    logic [LINE_SHIFT+LINE_AW-1:2] last;
+    logic [         LINE_AW-1:0] start;
+    for (int n = 0; n < 2; n++) begin
+      if (flush_i) begin
+        last = loop_state_i.last[n][LINE_SHIFT+LINE_AW-1:2];
+        start = loop_state_i.start[n][LINE_SHIFT+:LINE_AW];
+        follow_ok_o[n] = loop_state_i.count[n] > XLEN'(1) &&
+                         resume_pc_i > loop_state_i.start[n];
+      end else begin
+        last = loop_q[n].last[LINE_SHIFT+LINE_AW-1:2];
+        start = loop_q[n].start[LINE_SHIFT+:LINE_AW];
+        follow_ok_o[n] = live[n] && loop_q[n].known && loop_q[n].count > XLEN'(1) &&
+                         !(ret ? ret_fresh[n] : loop_q[n].fresh) && !loop_q[n].started &&
+                         !loop_q[n].body && !setup_pend[n];
+      end
+      follow_end_o[n] = last[LINE_SHIFT+:LINE_AW] - LINE_AW'(last[LINE_SHIFT-1:2] == '0);
+      follow_start_o[n] = start;
     end
   end
 
@@ -396,6 +428,12 @@ module sy_fetch_loop
     end
     if (emit_i && move_i) begin
       move_flight_d[seq_i[MOVE_AW-1:0]] = 1'b1;
+    end
+
+    if (ret) begin
+      for (int n = 0; n < 2; n++) begin
+        loop_d[n].fresh = ret_fresh[n];
+      end
     end
 
     if (inval) begin

@@ -94,7 +94,9 @@ module sy_fetch_pa
 
   // A line can sit in the buffer twice, for instance a kept line and the same
   // line fetched as a branch target. The copy followed by its successor line
-  // wins, so a packet that crosses the line end finds both halves.
+  // wins, so a packet that crosses the line end finds both halves. A packet
+  // that starts its line takes the first copy, because it never crosses and
+  // a later copy may be the start line of a back-edge that F0 has followed.
   logic [FB_LINES-1:0] line_hit;
   logic [FB_LINES-1:0] pair_hit;
 
@@ -118,7 +120,7 @@ module sy_fetch_pa
         hit_rel = FB_AW'(r);
       end
     end
-    if (|pair_hit) begin
+    if (|pair_hit && pc_offset != '0) begin
       for (int r = int'(FB_LINES) - 1; r >= 0; r--) begin
         if (pair_hit[r]) begin
           hit_rel = FB_AW'(r);
@@ -396,11 +398,29 @@ module sy_fetch_pa
   end
 
   // FETCH BUFFER CONTROL
+  // A packet read from the loop buffer pops nothing, because a later copy of
+  // its line may sit behind lines that the loop exit still needs. A branch
+  // target is the exception. The lines kept for its delay packets are dead,
+  // and they would hold back the fetch of the start lines of a back-edge.
+  logic at_target_q;
   logic miss_first;
   logic miss_next;
   logic resteer_d;
 
-  assign pop_o = (run_i && !resteer_q && !lb_hit && found) ? (FB_AW + 1)'(hit_rel) : '0;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      at_target_q <= 1'b0;
+    end else if (redirect_i.valid) begin
+      at_target_q <= 1'b0;
+    end else if (emit) begin
+      at_target_q <= eff_left == 2'd1;
+    end else if (branch_commit && remaining == 2'd0) begin
+      at_target_q <= 1'b1;
+    end
+  end
+
+  assign pop_o = (run_i && !resteer_q && (!lb_hit || at_target_q) && found) ?
+                 (FB_AW + 1)'(hit_rel) : '0;
   assign miss_first = !found &&
                       (fetch_line_i != pc_line || fb_count_i > (FB_AW + 1)'(FB_LINES - 2));
   assign miss_next = fifo_first_ok && align_cross &&
@@ -542,7 +562,17 @@ module sy_fetch_pa
     end
   end
 
-  assign resume_pc = (redirect_i.vec && issued_in_ex_q) ? issued_pc_q : restart_pc;
+  // A re-armed branch lands at most three packets after the restart, so the
+  // loops are judged against its target.
+  always_comb begin
+    if (redirect_i.vec) begin
+      resume_pc = issued_in_ex_q ? issued_pc_q : restart_pc;
+    end else if (redirect_i.br_pending != 2'd0) begin
+      resume_pc = redirect_i.br_target;
+    end else begin
+      resume_pc = restart_pc;
+    end
+  end
 
   // BRANCH COMMIT RULE
   // The three packets after EX1 are in the queue, or the rest can leave PA

@@ -94,6 +94,7 @@ module sy_branch
     commit_o.seq = ex_seq_i;
     commit_o.br_taken = commit_i && taken;
     commit_o.br_target = target;
+    commit_o.br_ret = commit_i && taken && (op_i.fn inside {CF_RETI, CF_RETN, CF_RETE});
     commit_o.loop_set = commit_i && pass && is_loop;
     commit_o.loop_drop = commit_i && ex_valid_i && is_loop && !pass;
     commit_o.loop_n = op_i.loop_n;
