@@ -135,7 +135,7 @@ synthesis removes.
    * - EX1
      - ``sy_fetch``
      - ``commit_t``
-     - branch target reaches F0 in the commit cycle
+     - branch target reaches F0 in the commit cycle, a BR target one cycle later from the pending-branch register unless a flush comes in that cycle
    * - ``sy_ctrl``
      - ``sy_fetch``
      - ``loop_state_t``
@@ -174,7 +174,12 @@ A packet holding a branch op, whether its guard passes or not, commits only
 when the vector queue has at least 4 free entries and its three delay packets
 are already in the front end. Until then it waits in EX1, where an interrupt
 can still pre-empt it. Its delay packets can then stall only on scalar bank
-waits, which bounds interrupt entry. An AXI master access goes out only in a
+waits, which bounds interrupt entry. The target of a BR comes from the
+register file bypass, so F0 requests its lines one cycle after the commit.
+When the target has to be fetched, a taken BR leaves one empty EX1 cycle after
+its third delay packet, and its target enters EX1 5 cycles after the commit
+(4 for B and the returns). The empty cycle is no packet boundary for
+interrupts. An AXI master access goes out only in a
 cycle in which its packet could otherwise commit, and from then on the packet
 is not pre-empted.
 

@@ -109,6 +109,7 @@ module sy_dsp
   fetch_pkt_t                   vec_pkt;
   logic                         pkt_ready;
   commit_t                      commit_info;
+  logic        [      XLEN-1:0] br_target;
   loop_state_t                  loop_state;
   redirect_t                    redirect;
   logic                         dly_ok;
@@ -137,6 +138,7 @@ module sy_dsp
       .pkt_o            (fetch_pkt),
       .pkt_ready_i      (pkt_ready),
       .commit_i         (commit_info),
+      .br_target_i      (br_target),
       .loop_state_i     (loop_state),
       .redirect_i       (redirect),
       .ex_valid_i       (ex_valid),
@@ -287,7 +289,6 @@ module sy_dsp
   logic [     XLEN-1:0] nrp;
   logic [     XLEN-1:0] epc;
   logic [          1:0] br_count;
-  logic [     XLEN-1:0] br_target;
   logic [   FREE_W-1:0] vq_free;
   logic                 vq_empty;
   logic                 vq_full;

@@ -14,6 +14,7 @@ module sy_fetch
     input  logic                         pkt_ready_i,
     // from EX1 and control
     input  commit_t                      commit_i,
+    input  logic        [      XLEN-1:0] br_target_i,
     input  loop_state_t                  loop_state_i,
     input  redirect_t                    redirect_i,
     input  logic                         ex_valid_i,
@@ -108,6 +109,7 @@ module sy_fetch
       .pkt_o          (pkt_o),
       .pkt_ready_i    (pkt_ready_i),
       .commit_i       (commit_i),
+      .br_target_i    (br_target_i),
       .loop_state_i   (loop_state_i),
       .redirect_i     (redirect_i),
       .ex_valid_i     (ex_valid_i),

@@ -40,6 +40,7 @@ module sy_fetch_pa
     output fetch_pkt_t pkt_o,
     input logic pkt_ready_i,
     input commit_t commit_i,
+    input logic [XLEN-1:0] br_target_i,  // pending-branch register, a BR target after its commit
     input loop_state_t loop_state_i,
     // The halt bit is handled by the run state in sy_fetch.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -342,16 +343,42 @@ module sy_fetch_pa
   );
 
   // BRANCH REDIRECT
+  // A BR target arrives a cycle after the commit. In the commit cycle PA
+  // holds back the packet that would need it, and in the next cycle it takes
+  // the target from the pending-branch register. A flush in that cycle wins.
   logic             branch_commit;
+  logic             late_commit;
+  logic             late_q;  // a BR committed in the last cycle
+  logic             late_pc_q;  // and its target is the next packet
   logic [SEQ_W-1:0] emitted_after;
   logic [      1:0] remaining;
   logic [ XLEN-1:0] eff_target;
 
   assign branch_commit = commit_i.valid && commit_i.br_taken;
+  assign late_commit = branch_commit && commit_i.br_late;
   assign emitted_after = seq_q - commit_i.seq - SEQ_W'(1);
   assign remaining = (emitted_after >= SEQ_W'(BR_DELAY)) ? 2'd0 : 2'(BR_DELAY) - emitted_after[1:0];
   assign eff_left = branch_commit ? remaining : branch_left_q;
-  assign eff_target = branch_commit ? commit_i.br_target : branch_target_q;
+
+  always_comb begin
+    if (branch_commit) begin
+      eff_target = commit_i.br_target;
+    end else if (late_q) begin
+      eff_target = br_target_i;
+    end else begin
+      eff_target = branch_target_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_q    <= 1'b0;
+      late_pc_q <= 1'b0;
+    end else begin
+      late_q    <= late_commit && !redirect_i.valid;
+      late_pc_q <= late_commit && !redirect_i.valid && remaining == 2'd0;
+    end
+  end
 
   // EMISSION
   logic emit_ok;
@@ -362,7 +389,8 @@ module sy_fetch_pa
 
   assign emit_ok = run_i && !resteer_q && avail && !loop_stall;
   assign emit = emit_ok && !redirect_i.valid && queue_count_q < Q_W'(Q_DEPTH) &&
-                !(branch_commit && remaining == 2'd0);
+                !(branch_commit && remaining == 2'd0) &&
+                !(late_commit && remaining == 2'd1) && !late_pc_q;
   assign overflow = in_region && !lb_hit && !slot_free;
   assign capture = emit && in_region && !lb_hit && slot_free;
   assign pc_after = (eff_left == 2'd1) ? eff_target : back ? back_pc : seq_pc;
@@ -414,7 +442,7 @@ module sy_fetch_pa
       at_target_q <= 1'b0;
     end else if (emit) begin
       at_target_q <= eff_left == 2'd1;
-    end else if (branch_commit && remaining == 2'd0) begin
+    end else if (late_pc_q || (branch_commit && !commit_i.br_late && remaining == 2'd0)) begin
       at_target_q <= 1'b1;
     end
   end
@@ -425,12 +453,15 @@ module sy_fetch_pa
                       (fetch_line_i != pc_line || fb_count_i > (FB_AW + 1)'(FB_LINES - 2));
   assign miss_next = fifo_first_ok && align_cross &&
                      (next_in_use ? !next_tag_ok : fetch_line_i != pc_line + LINE_AW'(1));
-  assign resteer_d = run_i && !resteer_q && !redirect_i.valid && !branch_commit && !lb_hit &&
+  assign resteer_d = run_i && !resteer_q && !redirect_i.valid && !branch_commit && !late_pc_q &&
+                     !lb_hit &&
                      (miss_first || miss_next);
   assign resteer_o = resteer_q;
   assign resteer_line_o = pc_line;
-  assign target_fetch_o = branch_commit && !redirect_i.valid && !target_in_body_q;
-  assign target_line_o = commit_i.br_target[LINE_SHIFT+:LINE_AW];
+  assign target_fetch_o = !redirect_i.valid &&
+                          ((branch_commit && !commit_i.br_late && !target_in_body_q) || late_q);
+  assign target_line_o = late_q ? br_target_i[LINE_SHIFT+:LINE_AW] :
+                                  commit_i.br_target[LINE_SHIFT+:LINE_AW];
 
   // SEQUENCE, PC AND BRANCH STATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -474,8 +505,10 @@ module sy_fetch_pa
           end
         end else begin
           branch_left_q <= eff_left;
-          if (branch_commit && remaining == 2'd0) begin
+          if (branch_commit && !commit_i.br_late && remaining == 2'd0) begin
             pc_q <= commit_i.br_target;
+          end else if (late_pc_q) begin
+            pc_q <= br_target_i;
           end
         end
       end

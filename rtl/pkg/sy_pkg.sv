@@ -498,6 +498,7 @@ package sy_pkg;
     logic               br_taken;    // taken branch or return, 3 delay packets follow
     logic [XLEN-1:0]    br_target;
     logic               br_ret;      // the taken branch is a return
+    logic               br_late;     // BR, its target follows a cycle later from a register
     logic               loop_set;    // loop setup committed (guard passed)
     logic               loop_drop;   // loop setup whose guard failed
     logic               loop_n;

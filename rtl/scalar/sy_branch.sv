@@ -49,6 +49,7 @@ module sy_branch
   logic is_loop;
   logic is_sync;
   logic taken;
+  logic [XLEN-1:0] early_target;
   logic [XLEN-1:0] target;
 
   assign pass = ex_valid_i && op_i.valid && guard_pass(op_i.guard, preds_i, preds_new_i);
@@ -58,15 +59,18 @@ module sy_branch
   assign is_sync = op_i.valid && (op_i.fn == CF_SYNC);
   assign taken = pass && is_branch;
 
+  // A BR target comes from the register file bypass, too late for F0 in the
+  // commit cycle. It goes to fetch from the pending-branch register instead.
   always_comb begin
     unique case (op_i.fn)
-      CF_BR:   target = ra_value_i & ALIGN_MASK;
-      CF_RETI: target = irp_i & ALIGN_MASK;
-      CF_RETN: target = nrp_i & ALIGN_MASK;
-      CF_RETE: target = epc_i & ALIGN_MASK;
-      default: target = op_i.target;
+      CF_RETI: early_target = irp_i & ALIGN_MASK;
+      CF_RETN: early_target = nrp_i & ALIGN_MASK;
+      CF_RETE: early_target = epc_i & ALIGN_MASK;
+      default: early_target = op_i.target;
     endcase
   end
+
+  assign target = (op_i.fn == CF_BR) ? (ra_value_i & ALIGN_MASK) : early_target;
 
   // HOLDS
   // A branch packet waits, still pre-emptible, until its three delay packets
@@ -93,8 +97,9 @@ module sy_branch
     commit_o.valid = commit_i;
     commit_o.seq = ex_seq_i;
     commit_o.br_taken = commit_i && taken;
-    commit_o.br_target = target;
+    commit_o.br_target = early_target;
     commit_o.br_ret = commit_i && taken && (op_i.fn inside {CF_RETI, CF_RETN, CF_RETE});
+    commit_o.br_late = commit_i && taken && (op_i.fn == CF_BR);
     commit_o.loop_set = commit_i && pass && is_loop;
     commit_o.loop_drop = commit_i && ex_valid_i && is_loop && !pass;
     commit_o.loop_n = op_i.loop_n;
