@@ -104,6 +104,12 @@ def expect_fault(prog, packet_ops, label, resume_reg=29):
     prog.label(label)
 
 
+def align(prog):
+    """NOP packets up to the next fetch-line boundary, for code that falls through to it."""
+    while prog.addr % (4 * prog.issue_w):
+        emit(prog, isa.nop())
+
+
 def words(values, width):
     """Little-endian bytes of integers of width bytes."""
     return b''.join((int(v) & ((1 << (8 * width)) - 1)).to_bytes(width, 'little') for v in values)
@@ -195,3 +201,56 @@ def expect_words(dtcm, address, expected, what):
     if found != list(expected):
         return [f'{what}: {[hex(v) for v in found]}, expected {[hex(v) for v in expected]}']
     return []
+
+
+# CYCLE TRACE
+def trace(case_dir):
+    """(cycle, kind, value, pc) of the commits, takes and exceptions that +commit_trace prints.
+
+    kind is 'commit', 'take' (value is the line) or 'exception' (value is the cause).
+    """
+    events = []
+    for line in sim_lines(case_dir, 'tb control: cycle '):
+        fields = line.split()
+        cycle, kind = int(fields[3]), fields[4]
+        if kind == 'commit':
+            events.append((cycle, kind, 0, int(fields[5], 16)))
+        elif kind == 'take':
+            events.append((cycle, kind, int(fields[5]), int(fields[7], 16)))
+        elif kind == 'exception':
+            events.append((cycle, kind, int(fields[5]), int(fields[7], 16)))
+    return events
+
+
+def pin_cycles(case_dir):
+    """(line, cycle) of every scripted raise, the cycle being the first one the pin is high in.
+
+    The driver raises a line on a falling edge and prints the count of the
+    rising edge before it, so the line is first sampled at the next one.
+    """
+    raised = []
+    for line in sim_lines(case_dir, 'tb control: line '):
+        fields = line.split()
+        if fields[4] == 'raised':
+            raised.append((int(fields[3]), int(fields[7]) + 1))
+    return raised
+
+
+def backedge_problems(events, pairs):
+    """Back-edges among the (end, start) address pairs that took a cycle, and the pairs seen.
+
+    A take or an exception between two commits is not a back-edge.
+    """
+    problems, seen = [], set()
+    previous = None
+    for cycle, kind, _, pc in events:
+        if kind != 'commit':
+            previous = None
+            continue
+        if previous and (previous[1], pc) in pairs:
+            seen.add((previous[1], pc))
+            if cycle != previous[0] + 1:
+                problems.append(f'back-edge {previous[1]:08x} to {pc:08x} took '
+                                f'{cycle - previous[0] - 1} cycles at cycle {cycle}')
+        previous = (cycle, pc)
+    return problems, seen
