@@ -25,7 +25,7 @@ module sy_fetch_loop
     input logic [XLEN-1:0] setup_count_i,
     input logic move_i,  // pre-decoded move to a loop register
     input logic move_n_i,
-    input logic jump_i,  // pre-decoded B
+    input logic jump_i,  // a pre-decoded B left PA in the last cycle
     input logic [XLEN-1:0] jump_dest_i,
     // decisions for the packet
     output logic [1:0] count_write_o,
@@ -34,7 +34,7 @@ module sy_fetch_loop
     output logic [XLEN-1:0] back_pc_o,
     output logic end_o,  // end packet of a live loop
     output logic stall_o,  // the decision waits for EX1
-    output logic jump_in_body_o,  // the B target sits in a held body
+    output logic jump_in_body_o,  // that B's target sits in the held body it left
     // capture
     output logic [SP_W-1:0] slot_o,
     output logic in_region_o,
@@ -197,10 +197,20 @@ module sy_fetch_loop
 
   // A B whose target lies inside a body held in the buffer will find the
   // target there, so its commit leaves the fetch buffer and the exit lines alone.
+  logic [1:0] held_q;  // the packet in PA last cycle sat in a held body
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+    end else begin
+      held_q <= in_body & {loop_q[1].body, loop_q[0].body};
+    end
+  end
+
   always_comb begin
     jump_in_body_o = 1'b0;
     for (int n = 0; n < 2; n++) begin
-      if (jump_i && in_body[n] && loop_q[n].body && jump_dest_i >= loop_q[n].start &&
+      if (jump_i && held_q[n] && jump_dest_i >= loop_q[n].start &&
           jump_dest_i <= loop_q[n].last) begin
         jump_in_body_o = 1'b1;
       end

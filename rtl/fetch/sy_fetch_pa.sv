@@ -268,17 +268,25 @@ module sy_fetch_pa
   assign setup_imm = ctl_op.major == MJ_LOOPI;
   assign setup_n   = ctl_op.body[18];
 
+  // Both addresses are added to the pc side by side, to keep one adder on the
+  // path from the fetch buffer to the loop state.
+  logic [4:0] setup_offset;  // ops from the setup to the start packet
+  logic [8:0] setup_span;  // ops from the setup to the end packet
+
   always_comb begin
     if (setup_imm) begin
-      setup_start = pc_q + {{(XLEN - 6) {1'b0}}, ctl_op.body[10:7], 2'b00};
-      setup_last  = setup_start + {{(XLEN - 9) {1'b0}}, ctl_op.body[6:0], 2'b00};
-      setup_count = {{(XLEN - 7) {1'b0}}, ctl_op.body[17:11]};
+      setup_offset = {1'b0, ctl_op.body[10:7]};
+      setup_span   = 9'(ctl_op.body[10:7]) + 9'(ctl_op.body[6:0]);
+      setup_count  = {{(XLEN - 7) {1'b0}}, ctl_op.body[17:11]};
     end else begin
-      setup_start = pc_q + {{(XLEN - 7) {1'b0}}, ctl_op.body[12:8], 2'b00};
-      setup_last  = setup_start + {{(XLEN - 10) {1'b0}}, ctl_op.body[7:0], 2'b00};
-      setup_count = '0;
+      setup_offset = ctl_op.body[12:8];
+      setup_span   = 9'(ctl_op.body[12:8]) + 9'(ctl_op.body[7:0]);
+      setup_count  = '0;
     end
   end
+
+  assign setup_start = pc_q + {{(XLEN - 7) {1'b0}}, setup_offset, 2'b00};
+  assign setup_last  = pc_q + {{(XLEN - 11) {1'b0}}, setup_span, 2'b00};
 
   assign move_creg = ctl_op.body[CREG_AW-1:0];
   assign is_loop_move = has_ctl && ctl_op.major == MJ_MVC && ctl_op.body[18] &&
@@ -286,6 +294,9 @@ module sy_fetch_pa
   assign move_n = move_creg >= CR_LC1;
 
   // HARDWARE LOOPS
+  logic             jump_q;  // a B left PA in the last cycle
+  logic [ XLEN-1:0] jump_pc_q;
+  logic [     18:0] jump_offset_q;
   logic [ XLEN-1:0] branch_dest;
   logic [SEQ_W-1:0] seq_base;
   logic [ XLEN-1:0] restart_pc;
@@ -294,7 +305,7 @@ module sy_fetch_pa
   logic             issued_in_ex_q;  // that packet sits in EX1
   logic [ XLEN-1:0] resume_pc;
 
-  assign branch_dest = pc_q + {{(XLEN - 21) {ctl_op.body[18]}}, ctl_op.body, 2'b00};
+  assign branch_dest = jump_pc_q + {{(XLEN - 21) {jump_offset_q[18]}}, jump_offset_q, 2'b00};
   assign seq_base    = (commit_i.valid ? commit_i.seq : last_seq_q) + SEQ_W'(1);
   assign restart_pc  = redirect_i.vec ? vec_next_pc_i : redirect_i.pc;
   assign vec_seq_o   = seq_base;
@@ -317,7 +328,7 @@ module sy_fetch_pa
       .setup_count_i (setup_count),
       .move_i        (is_loop_move),
       .move_n_i      (move_n),
-      .jump_i        (has_ctl && ctl_op.major == MJ_B),
+      .jump_i        (jump_q),
       .jump_dest_i   (branch_dest),
       .count_write_o (count_write),
       .count_o       (count_dec),
@@ -413,15 +424,31 @@ module sy_fetch_pa
   end
 
   // A B into a body held in the loop buffer leaves the fetch buffer alone.
+  // The target is judged a cycle after the B leaves PA, from registers, which
+  // is still a cycle before the B can commit.
+  logic branch_left_pa_q;
   logic target_in_body_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      branch_left_pa_q <= 1'b0;
+      jump_q           <= 1'b0;
+      jump_pc_q        <= '0;
+      jump_offset_q    <= '0;
       target_in_body_q <= 1'b0;
-    end else if (redirect_i.valid) begin
-      target_in_body_q <= 1'b0;
-    end else if (emit && is_branch) begin
-      target_in_body_q <= jump_in_body;
+    end else begin
+      branch_left_pa_q <= emit && is_branch;
+      jump_q           <= emit && has_ctl && ctl_op.major == MJ_B;
+      if (emit && is_branch) begin
+        jump_pc_q     <= pc_q;
+        jump_offset_q <= ctl_op.body;
+      end
+
+      if (redirect_i.valid) begin
+        target_in_body_q <= 1'b0;
+      end else if (branch_left_pa_q) begin
+        target_in_body_q <= jump_in_body;
+      end
     end
   end
 
