@@ -128,6 +128,7 @@ module sy_fetch
   logic               truncate;
   logic               vec_pend_q;
   logic [   XLEN-1:0] vec_addr_q;
+  logic               vec_new;  // a new vector-table line, requested at once
   logic               seq_room;
   logic               early_req;
   logic [LINE_AW-1:0] early_line;
@@ -162,9 +163,9 @@ module sy_fetch
       early_req       = 1'b1;
       early_line      = jump_line;
       early_to_buffer = 1'b1;
-    end else if (vec_pend_q && !redirect_i.valid) begin
+    end else if ((vec_new || vec_pend_q) && !redirect_i.valid) begin
       early_req  = 1'b1;
-      early_line = vec_addr_q[LINE_SHIFT+:LINE_AW];
+      early_line = vec_new ? vec_addr_i[LINE_SHIFT+:LINE_AW] : vec_addr_q[LINE_SHIFT+:LINE_AW];
     end else if (run_q && !redirect_i.valid && seq_room) begin
       early_req       = 1'b1;
       early_to_buffer = 1'b1;
@@ -317,7 +318,6 @@ module sy_fetch
   logic               vec_have_q;
   logic               f1_vec_q;
   logic [LINE_AW-1:0] f1_vec_line_q;
-  logic               vec_new;
   logic               vec_issue;
   logic               vec_arrive;
   op_t  [ISSUE_W-1:0] vec_ops;
@@ -345,6 +345,15 @@ module sy_fetch
       .long_o  (vec_long)
   );
 
+  // Only a DMA write to one of the two lines read for the side buffer drops
+  // it, so that an ITCM rewrite elsewhere cannot hold off interrupt entry.
+  logic               vec_overwrite;
+  logic [LINE_AW-1:0] dma_line;
+
+  assign dma_line = itcm_dma_req_i.addr[LINE_SHIFT+:LINE_AW];
+  assign vec_overwrite = dma_write && (dma_line == vec_addr_q[LINE_SHIFT+:LINE_AW] ||
+                                       dma_line == vec_addr_q[LINE_SHIFT+:LINE_AW] + LINE_AW'(1));
+
   assign vec_new = vec_req_i &&
                    (vec_addr_i != vec_addr_q || (!vec_pend_q && !f1_vec_q && !vec_have_q));
   assign vec_issue = fetch_gnt && !fetch_to_buffer;
@@ -368,7 +377,7 @@ module sy_fetch
 
       if (vec_new) begin
         vec_addr_q <= vec_addr_i;
-        vec_pend_q <= 1'b1;
+        vec_pend_q <= !vec_issue;
         vec_have_q <= 1'b0;
       end else if (vec_issue) begin
         vec_pend_q <= 1'b0;
@@ -377,7 +386,7 @@ module sy_fetch
       end
 
       if (vec_arrive) begin
-        vec_have_q   <= !dma_write;
+        vec_have_q   <= !vec_overwrite;
         vec_count_q  <= vec_count;
         vec_long_q   <= vec_long;
         vec_branch_q <= 1'b0;
@@ -387,7 +396,7 @@ module sy_fetch
             vec_branch_q <= 1'b1;
           end
         end
-      end else if (dma_write || (redirect_i.valid && redirect_i.vec)) begin
+      end else if (vec_overwrite || (redirect_i.valid && redirect_i.vec)) begin
         vec_have_q <= 1'b0;
       end
     end
