@@ -40,6 +40,7 @@ module sy_fetch_pa
     output fetch_pkt_t pkt_o,
     input logic pkt_ready_i,
     input commit_t commit_i,
+    input logic [XLEN-1:0] br_target_i,  // pending-branch register, a BR target after its commit
     input loop_state_t loop_state_i,
     // The halt bit is handled by the run state in sy_fetch.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -94,7 +95,9 @@ module sy_fetch_pa
 
   // A line can sit in the buffer twice, for instance a kept line and the same
   // line fetched as a branch target. The copy followed by its successor line
-  // wins, so a packet that crosses the line end finds both halves.
+  // wins, so a packet that crosses the line end finds both halves. A packet
+  // that starts its line takes the first copy, because it never crosses and
+  // a later copy may be the start line of a back-edge that F0 has followed.
   logic [FB_LINES-1:0] line_hit;
   logic [FB_LINES-1:0] pair_hit;
 
@@ -118,7 +121,7 @@ module sy_fetch_pa
         hit_rel = FB_AW'(r);
       end
     end
-    if (|pair_hit) begin
+    if (|pair_hit && pc_offset != '0) begin
       for (int r = int'(FB_LINES) - 1; r >= 0; r--) begin
         if (pair_hit[r]) begin
           hit_rel = FB_AW'(r);
@@ -265,17 +268,25 @@ module sy_fetch_pa
   assign setup_imm = ctl_op.major == MJ_LOOPI;
   assign setup_n   = ctl_op.body[18];
 
+  // Both addresses are added to the pc side by side, to keep one adder on the
+  // path from the fetch buffer to the loop state.
+  logic [4:0] setup_offset;  // ops from the setup to the start packet
+  logic [8:0] setup_span;  // ops from the setup to the end packet
+
   always_comb begin
     if (setup_imm) begin
-      setup_start = pc_q + {{(XLEN - 6) {1'b0}}, ctl_op.body[10:7], 2'b00};
-      setup_last  = setup_start + {{(XLEN - 9) {1'b0}}, ctl_op.body[6:0], 2'b00};
-      setup_count = {{(XLEN - 7) {1'b0}}, ctl_op.body[17:11]};
+      setup_offset = {1'b0, ctl_op.body[10:7]};
+      setup_span   = 9'(ctl_op.body[10:7]) + 9'(ctl_op.body[6:0]);
+      setup_count  = {{(XLEN - 7) {1'b0}}, ctl_op.body[17:11]};
     end else begin
-      setup_start = pc_q + {{(XLEN - 7) {1'b0}}, ctl_op.body[12:8], 2'b00};
-      setup_last  = setup_start + {{(XLEN - 10) {1'b0}}, ctl_op.body[7:0], 2'b00};
-      setup_count = '0;
+      setup_offset = ctl_op.body[12:8];
+      setup_span   = 9'(ctl_op.body[12:8]) + 9'(ctl_op.body[7:0]);
+      setup_count  = '0;
     end
   end
+
+  assign setup_start = pc_q + {{(XLEN - 7) {1'b0}}, setup_offset, 2'b00};
+  assign setup_last  = pc_q + {{(XLEN - 11) {1'b0}}, setup_span, 2'b00};
 
   assign move_creg = ctl_op.body[CREG_AW-1:0];
   assign is_loop_move = has_ctl && ctl_op.major == MJ_MVC && ctl_op.body[18] &&
@@ -283,6 +294,9 @@ module sy_fetch_pa
   assign move_n = move_creg >= CR_LC1;
 
   // HARDWARE LOOPS
+  logic             jump_q;  // a B left PA in the last cycle
+  logic [ XLEN-1:0] jump_pc_q;
+  logic [     18:0] jump_offset_q;
   logic [ XLEN-1:0] branch_dest;
   logic [SEQ_W-1:0] seq_base;
   logic [ XLEN-1:0] restart_pc;
@@ -291,7 +305,7 @@ module sy_fetch_pa
   logic             issued_in_ex_q;  // that packet sits in EX1
   logic [ XLEN-1:0] resume_pc;
 
-  assign branch_dest = pc_q + {{(XLEN - 21) {ctl_op.body[18]}}, ctl_op.body, 2'b00};
+  assign branch_dest = jump_pc_q + {{(XLEN - 21) {jump_offset_q[18]}}, jump_offset_q, 2'b00};
   assign seq_base    = (commit_i.valid ? commit_i.seq : last_seq_q) + SEQ_W'(1);
   assign restart_pc  = redirect_i.vec ? vec_next_pc_i : redirect_i.pc;
   assign vec_seq_o   = seq_base;
@@ -314,7 +328,7 @@ module sy_fetch_pa
       .setup_count_i (setup_count),
       .move_i        (is_loop_move),
       .move_n_i      (move_n),
-      .jump_i        (has_ctl && ctl_op.major == MJ_B),
+      .jump_i        (jump_q),
       .jump_dest_i   (branch_dest),
       .count_write_o (count_write),
       .count_o       (count_dec),
@@ -340,16 +354,42 @@ module sy_fetch_pa
   );
 
   // BRANCH REDIRECT
+  // A BR target arrives a cycle after the commit. In the commit cycle PA
+  // holds back the packet that would need it, and in the next cycle it takes
+  // the target from the pending-branch register. A flush in that cycle wins.
   logic             branch_commit;
+  logic             late_commit;
+  logic             late_q;  // a BR committed in the last cycle
+  logic             late_pc_q;  // and its target is the next packet
   logic [SEQ_W-1:0] emitted_after;
   logic [      1:0] remaining;
   logic [ XLEN-1:0] eff_target;
 
   assign branch_commit = commit_i.valid && commit_i.br_taken;
+  assign late_commit = branch_commit && commit_i.br_late;
   assign emitted_after = seq_q - commit_i.seq - SEQ_W'(1);
   assign remaining = (emitted_after >= SEQ_W'(BR_DELAY)) ? 2'd0 : 2'(BR_DELAY) - emitted_after[1:0];
   assign eff_left = branch_commit ? remaining : branch_left_q;
-  assign eff_target = branch_commit ? commit_i.br_target : branch_target_q;
+
+  always_comb begin
+    if (branch_commit) begin
+      eff_target = commit_i.br_target;
+    end else if (late_q) begin
+      eff_target = br_target_i;
+    end else begin
+      eff_target = branch_target_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_q    <= 1'b0;
+      late_pc_q <= 1'b0;
+    end else begin
+      late_q    <= late_commit && !redirect_i.valid;
+      late_pc_q <= late_commit && !redirect_i.valid && remaining == 2'd0;
+    end
+  end
 
   // EMISSION
   logic emit_ok;
@@ -360,7 +400,8 @@ module sy_fetch_pa
 
   assign emit_ok = run_i && !resteer_q && avail && !loop_stall;
   assign emit = emit_ok && !redirect_i.valid && queue_count_q < Q_W'(Q_DEPTH) &&
-                !(branch_commit && remaining == 2'd0);
+                !(branch_commit && remaining == 2'd0) &&
+                !(late_commit && remaining == 2'd1) && !late_pc_q;
   assign overflow = in_region && !lb_hit && !slot_free;
   assign capture = emit && in_region && !lb_hit && slot_free;
   assign pc_after = (eff_left == 2'd1) ? eff_target : back ? back_pc : seq_pc;
@@ -383,34 +424,71 @@ module sy_fetch_pa
   end
 
   // A B into a body held in the loop buffer leaves the fetch buffer alone.
+  // The target is judged a cycle after the B leaves PA, from registers, which
+  // is still a cycle before the B can commit.
+  logic branch_left_pa_q;
   logic target_in_body_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      branch_left_pa_q <= 1'b0;
+      jump_q           <= 1'b0;
+      jump_pc_q        <= '0;
+      jump_offset_q    <= '0;
       target_in_body_q <= 1'b0;
-    end else if (redirect_i.valid) begin
-      target_in_body_q <= 1'b0;
-    end else if (emit && is_branch) begin
-      target_in_body_q <= jump_in_body;
+    end else begin
+      branch_left_pa_q <= emit && is_branch;
+      jump_q           <= emit && has_ctl && ctl_op.major == MJ_B;
+      if (emit && is_branch) begin
+        jump_pc_q     <= pc_q;
+        jump_offset_q <= ctl_op.body;
+      end
+
+      if (redirect_i.valid) begin
+        target_in_body_q <= 1'b0;
+      end else if (branch_left_pa_q) begin
+        target_in_body_q <= jump_in_body;
+      end
     end
   end
 
   // FETCH BUFFER CONTROL
+  // A packet read from the loop buffer pops nothing, because a later copy of
+  // its line may sit behind lines that the loop exit still needs. A branch
+  // target is the exception. The lines kept for its delay packets are dead,
+  // and they would hold back the fetch of the start lines of a back-edge.
+  logic at_target_q;
   logic miss_first;
   logic miss_next;
   logic resteer_d;
 
-  assign pop_o = (run_i && !resteer_q && !lb_hit && found) ? (FB_AW + 1)'(hit_rel) : '0;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      at_target_q <= 1'b0;
+    end else if (redirect_i.valid) begin
+      at_target_q <= 1'b0;
+    end else if (emit) begin
+      at_target_q <= eff_left == 2'd1;
+    end else if (late_pc_q || (branch_commit && !commit_i.br_late && remaining == 2'd0)) begin
+      at_target_q <= 1'b1;
+    end
+  end
+
+  assign pop_o = (run_i && !resteer_q && (!lb_hit || at_target_q) && found) ?
+                 (FB_AW + 1)'(hit_rel) : '0;
   assign miss_first = !found &&
                       (fetch_line_i != pc_line || fb_count_i > (FB_AW + 1)'(FB_LINES - 2));
   assign miss_next = fifo_first_ok && align_cross &&
                      (next_in_use ? !next_tag_ok : fetch_line_i != pc_line + LINE_AW'(1));
-  assign resteer_d = run_i && !resteer_q && !redirect_i.valid && !branch_commit && !lb_hit &&
+  assign resteer_d = run_i && !resteer_q && !redirect_i.valid && !branch_commit && !late_pc_q &&
+                     !lb_hit &&
                      (miss_first || miss_next);
   assign resteer_o = resteer_q;
   assign resteer_line_o = pc_line;
-  assign target_fetch_o = branch_commit && !redirect_i.valid && !target_in_body_q;
-  assign target_line_o = commit_i.br_target[LINE_SHIFT+:LINE_AW];
+  assign target_fetch_o = !redirect_i.valid &&
+                          ((branch_commit && !commit_i.br_late && !target_in_body_q) || late_q);
+  assign target_line_o = late_q ? br_target_i[LINE_SHIFT+:LINE_AW] :
+                                  commit_i.br_target[LINE_SHIFT+:LINE_AW];
 
   // SEQUENCE, PC AND BRANCH STATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -454,8 +532,10 @@ module sy_fetch_pa
           end
         end else begin
           branch_left_q <= eff_left;
-          if (branch_commit && remaining == 2'd0) begin
+          if (branch_commit && !commit_i.br_late && remaining == 2'd0) begin
             pc_q <= commit_i.br_target;
+          end else if (late_pc_q) begin
+            pc_q <= br_target_i;
           end
         end
       end
@@ -542,7 +622,17 @@ module sy_fetch_pa
     end
   end
 
-  assign resume_pc = (redirect_i.vec && issued_in_ex_q) ? issued_pc_q : restart_pc;
+  // A re-armed branch lands at most three packets after the restart, so the
+  // loops are judged against its target.
+  always_comb begin
+    if (redirect_i.vec) begin
+      resume_pc = issued_in_ex_q ? issued_pc_q : restart_pc;
+    end else if (redirect_i.br_pending != 2'd0) begin
+      resume_pc = redirect_i.br_target;
+    end else begin
+      resume_pc = restart_pc;
+    end
+  end
 
   // BRANCH COMMIT RULE
   // The three packets after EX1 are in the queue, or the rest can leave PA
