@@ -3,6 +3,7 @@ BUILD ?= small large mid
 SEED ?= 1
 RANDOM_SEEDS ?= 1 2 3 4 5 6 7 8
 TESTS ?=
+JOBS ?= $(shell nproc)
 WORK_DIR ?= build
 PYTHON ?= python3
 VERILATOR ?= verilator
@@ -87,7 +88,7 @@ gates: $(SYNTH_DIR)/small/$(TOP)/run.ok
 
 # TESTS
 test:
-	$(PYTHON) dv/run_tests.py --rtl-dir $(RTL_DIR) --work-dir $(WORK_DIR)/test --builds "$(BUILD)" --seeds "$(SEED)" $(if $(TESTS),--tests "$(TESTS)")
+	$(PYTHON) dv/run_tests.py --rtl-dir $(RTL_DIR) --work-dir $(WORK_DIR)/test --builds "$(BUILD)" --seeds "$(SEED)" --jobs $(JOBS) $(if $(TESTS),--tests "$(TESTS)")
 
 # UNIT TESTBENCHES
 UNIT_DIR := $(abspath $(WORK_DIR))/unit
@@ -113,7 +114,7 @@ unit:
 
 # RANDOM PROGRAMS
 random:
-	$(PYTHON) dv/run_tests.py --rtl-dir $(RTL_DIR) --work-dir $(WORK_DIR)/random --builds "$(BUILD)" --seeds "$(RANDOM_SEEDS)" --tests random_prog
+	$(PYTHON) dv/run_tests.py --rtl-dir $(RTL_DIR) --work-dir $(WORK_DIR)/random --builds "$(BUILD)" --seeds "$(RANDOM_SEEDS)" --jobs $(JOBS) --tests random_prog
 
 # FORMAL
 # Every task of every proof in dv/formal, four at a time. A failed, undecided
