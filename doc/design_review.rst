@@ -98,3 +98,8 @@ that covers it, or says that none exists yet.
      - high
      - Required before the change is taken: a flush in the cycle after a BR commits cancels the pending target at F0. The target is kept only in EBT, and RETE re-arms it.
      - ``br_delay_exception`` (faults in the first and second delay packets of BR, BR with a ``.new`` target and B)
+   * - 17
+     - Reviewed after it was built: a DMA write to a line held in the side buffer marks it stale and has it fetched again before the handler's first packet leaves PA. A DMA that writes the vector line back to back (FIXED bursts, one beat a cycle) makes every refetch stale again, so interrupt entry has no bound.
+     - high
+     - Required: keep the words the side buffer read, which the fetch-buffer rule allows, or refetch at most once per entry.
+     - ``irq_entry_contended`` (each vector line written once per rewrite); the back-to-back form needs a testbench option for DMA bursts into the ITCM and is not written

@@ -6,6 +6,9 @@ LOAD_BASE = 0x4000
 STREAM_BASE = 0x6000
 STRIDED_BASE = 0x8000
 TARGET_EX1 = 4  # F0, F1, PA and DC of the target after the commit cycle
+# A BR target reaches F0 a cycle after the commit, which costs that cycle when
+# the target is not already in the fetch buffer.
+REGISTER_EX1 = (4, 5)
 
 
 def build(params):
@@ -151,16 +154,17 @@ def build(params):
                     problems.append(f'{name}: {landed[1]:08x} followed the shadow, expected '
                                     f'{goal:08x}')
                     continue
-                expected = [cycle + 1, cycle + 2, cycle + 3, cycle + TARGET_EX1]
-                found = [c for c, _ in shadow] + [landed[0]]
+                register = name.startswith(('register', 'new', 'stall_register'))
+                late = [cycle + ex1 for ex1 in (REGISTER_EX1 if register else (TARGET_EX1,))]
+                found = [c for c, _ in shadow]
+                expected = [cycle + 1, cycle + 2, cycle + 3]
                 if stalls:
-                    expected[-1] = shadow[-1][0] + 1
+                    late = [max(shadow[-1][0] + 1, at) for at in late]
                     stalled += shadow[-1][0] - cycle > 3
-                    found = found[-1:]
-                    expected = expected[-1:]
-                if found != expected:
-                    problems.append(f'{name}: branch committed in cycle {cycle}, shadow and target '
-                                    f'in {found}, expected {expected}')
+                    found = expected = []
+                if found != expected or landed[0] not in late:
+                    problems.append(f'{name}: branch committed in cycle {cycle}, shadow in {found} '
+                                    f'and target in {landed[0]}, expected {expected} and {late}')
                 elif next_cycle != landed[0] + 1:
                     problems.append(f'{name}: the packet after the target committed '
                                     f'{next_cycle - landed[0]} cycles after it')

@@ -140,16 +140,20 @@ def build(params):
                                     f'shadow committed in cycle {at}, after the request was '
                                     'prioritized')
             last = max(program_commits, default=pin)
-            expected = max(pin + SYNCHRONIZER + FRONT_END, last + 2)
+            expected = [max(pin + SYNCHRONIZER + FRONT_END, last + 2)]
+            # after a BR shadow the empty EX1 cycle is no boundary
+            if any(labels[name] == pc for name in branches if name.startswith('register')
+                   for at, what, _, pc in events[:index] if what == 'commit' and at >= pin - 4):
+                expected.append(max(pin + SYNCHRONIZER + FRONT_END, last + 3))
             first = next(((at, pc) for at, what, _, pc in events[index + 1:] if what == 'commit'),
                          None)
             if first is None or first[1] != entry_address(params, line):
                 problems.append(f'line {line} taken at cycle {cycle}: the next commit is {first}')
                 continue
-            if first[0] != expected:
+            if first[0] not in expected:
                 problems.append(f'line {line} raised at cycle {pin}, before {resume:08x}: the '
                                 f'handler entered EX1 after {first[0] - pin} cycles, expected '
-                                f'{expected - pin}')
+                                f'{" or ".join(str(at - pin) for at in expected)}')
         if entries != len(raises):
             problems.append(f'{entries} entries for {len(raises)} raises')
         return problems

@@ -6,6 +6,7 @@ LOAD_BASE = 0x4000
 VECTOR_BASE = 0x5000
 RUN = 8         # spanning packets after each target
 TARGET_EX1 = 4  # F0, F1, PA and DC of the target after the commit cycle
+REGISTER_EX1 = (4, 5)  # a BR target that is not in the fetch buffer costs a cycle
 
 
 def build(params):
@@ -139,6 +140,10 @@ def build(params):
 
         # redirect to target, then every packet of the run a cycle after the one before
         redirects = {labels[name]: labels[goal] for name, goal in branches}
+        register_branches = {labels[name] for name, _ in branches if name.startswith('register')}
+        register_targets = {labels[goal] for name, goal in branches
+                            if name.startswith('register')}
+        register_followers = set()
         redirects.update({labels['reti']: None, labels['rete']: None})
         measured = {'branch': 0, 'reti': 0, 'rete': 0}
         for index, (cycle, pc) in enumerate(commits):
@@ -154,7 +159,15 @@ def build(params):
             kind = 'branch' if goal is not None else ('reti' if pc == labels['reti'] else 'rete')
             measured[kind] += 1
             shadow = [at for at, _ in commits[index + 1:index + 4]]
-            if shadow + [landed_cycle] != [cycle + 1, cycle + 2, cycle + 3, cycle + TARGET_EX1]:
+            allowed = REGISTER_EX1 if pc in register_branches else (TARGET_EX1,)
+            if pc in register_branches and index + 5 < len(commits):
+                # the empty cycle can fall after the target instead of before it
+                after_cycle, after = commits[index + 5]
+                register_followers.add(after)
+                if after_cycle > cycle + max(REGISTER_EX1) + 1:
+                    problems.append(f'BR at {pc:08x} committed in cycle {cycle}, the packet after '
+                                    f'its target in {after_cycle}')
+            if shadow != [cycle + 1, cycle + 2, cycle + 3] or landed_cycle - cycle not in allowed:
                 problems.append(f'{kind} at {pc:08x} committed in cycle {cycle}, shadow and target '
                                 f'{landed:08x} in {shadow + [landed_cycle]}')
         for kind, count in measured.items():
@@ -164,6 +177,8 @@ def build(params):
         # runs
         for index in range(1, len(commits)):
             (before, previous), (cycle, pc) = commits[index - 1], commits[index]
+            if pc in register_targets | register_followers and cycle - before <= 2:
+                continue
             if inside(pc) and inside(previous) and pc > previous and cycle != before + 1:
                 problems.append(f'{pc:08x} committed {cycle - before} cycles after {previous:08x}')
         return problems[:20]
