@@ -102,4 +102,4 @@ that covers it, or says that none exists yet.
      - Reviewed after it was built: a DMA write to a line held in the side buffer marks it stale and has it fetched again before the handler's first packet leaves PA. A DMA that writes the vector line back to back (FIXED bursts, one beat a cycle) makes every refetch stale again, so interrupt entry has no bound.
      - high
      - Required: keep the words the side buffer read, which the fetch-buffer rule allows, or refetch at most once per entry.
-     - ``irq_entry_contended`` (each vector line written once per rewrite); the back-to-back form needs a testbench option for DMA bursts into the ITCM and is not written
+     - ``irq_entry_contended`` (vector lines rewritten once, and one line twelve times in single beats); a FIXED burst one beat a cycle needs a testbench option and is not written

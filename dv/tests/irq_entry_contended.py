@@ -37,13 +37,28 @@ def build(params):
                     emit(prog, isa.addi(3, 3, 1))
                 prog.label(f'{name}_end')
                 blocks.append((name, lines, line, delay))
+    # the DMA writes the vector line of irq 2 again at each of the first packets
+    repeated = []
+    for delay in range(0, 8, 2):
+        name = f'repeated_{delay}'
+        prog.label(name)
+        for k in range(SPAN):
+            prog.label(f'{name}_{k}')
+            emit(prog, isa.addi(3, 3, 1))
+        prog.label(f'{name}_end')
+        repeated.append((name, delay))
     finish(prog)
 
     labels = prog.labels
     script = irq_script(*[(labels[name], 1, line, delay, delay, 0, 0)
-                          for name, _, line, delay in blocks])
+                          for name, _, line, delay in blocks],
+                        *[(labels[name], 1, IRQ_LINE, delay, delay, 0, 0)
+                          for name, delay in repeated])
+    vector = entry_address(params, IRQ_LINE)
     rewrite = '+itcm_rewrite=' + ','.join(
-        f'{labels[name]:x}:1:0:{lines * line_bytes(params):x}' for name, lines, _, _ in blocks)
+        [f'{labels[name]:x}:1:0:{lines * line_bytes(params):x}' for name, lines, _, _ in blocks]
+        + [f'{labels[f"{name}_{k}"]:x}:1:{vector:x}:{line_bytes(params):x}'
+           for name, _ in repeated for k in range(0, 24, 2)])
 
     def sim_check(case_dir, result, params):
         events = trace(case_dir)
@@ -51,12 +66,9 @@ def build(params):
         windows = [(int(text.split()[11]), int(text.split()[13]))
                    for text in sim_lines(case_dir, 'tb control: ITCM rewrite')]
         problems = []
-        if len(windows) != len(blocks) or len(pins) != len(blocks):
-            problems.append(f'{len(windows)} rewrites and {len(pins)} raises for '
-                            f'{len(blocks)} blocks')
-        for (low, high), (next_low, _) in zip(windows, windows[1:]):
-            if next_low <= high:
-                problems.append(f'ITCM rewrites overlap at cycle {next_low}')
+        raised = len(blocks) + len(repeated)
+        if len(windows) != len(blocks) + 12 * len(repeated) or len(pins) != raised:
+            problems.append(f'{len(windows)} rewrites and {len(pins)} raises for {raised} blocks')
         contended = 0
         for index, (cycle, kind, line, resume) in enumerate(events):
             if kind != 'take':
