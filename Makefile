@@ -44,8 +44,8 @@ synth: $(SYNTH_REPORT)
 
 # LAYOUT
 # The small build is laid out whole and the large build unit by unit. A large
-# unit past 40,000 cells is laid out by its submodules (fetch) or with narrower
-# vectors, as the build names below say.
+# unit past 40,000 cells is laid out by its submodules (fetch, vector issue),
+# with narrower vectors or with fewer slots, as the build names below say.
 PARAMS_large-v256 := $(patsubst -GVLEN=%,-GVLEN=256,$(PARAMS_large))
 PARAMS_large-v128 := $(patsubst -GVLEN=%,-GVLEN=128,$(PARAMS_large))
 PARAMS_large-i4 := $(patsubst -GISSUE_W=%,-GISSUE_W=4,$(PARAMS_large))
