@@ -442,17 +442,17 @@ slow corner, no DRC violation and no unrouted net.
      - 0
      - pass
    * - large ``sy_dtcm``
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - failed: flow did not finish
+     - 72,894
+     - 64
+     - 97,542
+     - 47%
+     - -191.5
+     - -715.6
+     - 322.2
+     - -416.7
+     - 0
+     - 0
+     - FAIL
    * - large ``sy_dma_slave``
      - 9,274
      - 0
@@ -538,19 +538,22 @@ slow corner, no DRC violation and no unrouted net.
      - 0
      - pass
 
-Two blocks miss: ``sy_salu`` and ``sy_fetch_pa``, each by its port-to-port
-paths at the slow corner. Both are listed under the failing paths below.
+Three blocks miss. ``sy_salu`` and ``sy_fetch_pa`` miss by their
+port-to-port paths at the slow corner. Both are listed under the failing paths below.
 Each was laid out once with the flow of this note and is left to the RTL.
 
-``sy_dtcm`` did not finish in time for this note. After its clock tree step
-11,169 endpoints missed hold by up to 777 ps at the slow corner, and hold
-repair stopped at its buffer limit with 10,677 buffers inserted, which in
-turn broke setup (-364.8 ps at ``trc_mem_data_o[1144]`` during global route).
-The failing hold paths start at input ports, whose minimum delay of 0 is
-counted from the ideal clock edge, while the registers and 64 macros behind
-them see a clock tree latency of some 400 ps. In the core the same paths
-start at registers on the same tree. The unit needs port delays that follow
-the tree latency, which the SDC does not give yet.
+``sy_dtcm`` misses too, by -191.5 ps of setup and -715.6 ps of hold at the
+slow corner and -416.7 ps of hold at the fast one. After its clock tree step
+11,169 endpoints missed hold by up to 777 ps, and hold repair stopped at its
+buffer limit with 10,677 buffers inserted, which in turn cost setup.
+The worst hold endpoint (``g_bank[0].u_bank.merge_data_q[101]``) sees a clock
+latency near 790 ps at the slow corner, and the reset removal paths start at
+``rst_ni``, whose minimum delay of 0 is counted from the ideal clock edge.
+Where a path starts at a port, the tree latency behind it counts in full
+against hold, while in the core the same path starts at a register on the
+same tree. The start of the worst data hold path was not traced for this
+note. The unit needs port delays that follow the tree latency, which the SDC
+does not give yet.
 
 The run times below were taken with two to four threads a block on a
 shared machine whose load average stood between 60 and 150 on its eight cores,
@@ -595,8 +598,8 @@ large block 6 minutes or less.
      - 6.3
      - 2.4
    * - large ``sy_dtcm``
+     - 44.9
      - 23.2
-     - 9.5
    * - large ``sy_dma_slave``
      - 5.1
      - 0.7
@@ -739,6 +742,26 @@ exception was added for any of them.
      - ``dly_ok_o``
      - WC setup
      - -148.5
+   * - large ``sy_dtcm``
+     - not traced
+     - ``trc_mem_data_o[1033]``
+     - WC setup
+     - -191.5
+   * - large ``sy_dtcm``
+     - not traced
+     - ``g_bank[0].u_bank.merge_data_q[101]``
+     - WC hold
+     - -715.6
+   * - large ``sy_dtcm``
+     - ``rst_ni``
+     - ``g_bank[7].u_bank.merge_q`` (removal)
+     - WC hold
+     - -191.1
+   * - large ``sy_dtcm``
+     - not traced
+     - ``g_bank[0].u_bank.merge_data_q[101]``
+     - BC hold
+     - -416.7
 
 ``sy_salu`` holds no registers. Alone it is timed from port to port between
 the two 30% budgets, which leaves 941 ps, and the 32-bit adder and shifter
