@@ -4,7 +4,6 @@ module sy_decode
 (
     input  logic                valid_i,
     input  op_t                 op_i,
-    input  logic     [XLEN-1:0] pc_i,       // address of the packet's first op
     output logic                is_salu_o,
     output logic                is_ctl_o,
     output logic                is_sls_o,
@@ -54,17 +53,20 @@ module sy_decode
   end
 
   // IMMEDIATES
-  logic [XLEN-1:0] branch_target;
+  // The branch and loop addresses leave here as byte offsets from the packet
+  // address. Dispatch adds the address once after the class crossbar, with an
+  // adder that is not shared behind the late slot select.
+  logic [XLEN-1:0] branch_offset;
   logic [     8:0] loop_start_words;
   logic [     8:0] loop_end_words;
-  logic [XLEN-1:0] loop_start;
-  logic [XLEN-1:0] loop_end;
+  logic [XLEN-1:0] loop_start_offset;
+  logic [XLEN-1:0] loop_end_offset;
   logic [XLEN-1:0] sls_off;
   logic [XLEN-1:0] vls_off;
   logic [XLEN-1:0] vstm_off;
 
   // The loop end is formed as one add of (start + len) words to keep a single
-  // 32-bit adder on the DC path.
+  // address adder on the DC path.
   always_comb begin
     if (op_i.major == MJ_LOOPI) begin
       loop_start_words = {5'd0, body[10:7]};
@@ -75,12 +77,12 @@ module sy_decode
     end
   end
 
-  assign branch_target = pc_i + {{11{body[18]}}, body[18:0], 2'b00};
-  assign loop_start    = pc_i + {21'd0, loop_start_words, 2'b00};
-  assign loop_end      = pc_i + {21'd0, loop_end_words, 2'b00};
-  assign sls_off       = {{27{body[4]}}, body[4:0]} << body[8:7];
-  assign vls_off       = {{25{body[6]}}, body[6:0]} << body[9:8];
-  assign vstm_off      = {{28{body[3]}}, body[3:0]} << body[9:8];
+  assign branch_offset     = {{11{body[18]}}, body[18:0], 2'b00};
+  assign loop_start_offset = {21'd0, loop_start_words, 2'b00};
+  assign loop_end_offset   = {21'd0, loop_end_words, 2'b00};
+  assign sls_off           = {{27{body[4]}}, body[4:0]} << body[8:7];
+  assign vls_off           = {{25{body[6]}}, body[6:0]} << body[9:8];
+  assign vstm_off          = {{28{body[3]}}, body[3:0]} << body[9:8];
 
   // SALU
   always_comb begin
@@ -156,10 +158,10 @@ module sy_decode
     ctl_o.valid      = is_ctl_o;
     ctl_o.guard      = guard;
     ctl_o.fn         = CF_NOP;
-    ctl_o.target     = branch_target;
+    ctl_o.target     = branch_offset;
     ctl_o.loop_n     = body[18];
-    ctl_o.loop_start = loop_start;
-    ctl_o.loop_end   = loop_end;
+    ctl_o.loop_start = loop_start_offset;
+    ctl_o.loop_end   = loop_end_offset;
     ctl_o.creg       = body[5:0];
     ctl_o.sync_mask  = body[15:0];
     ctl_o.sync_mem   = body[16];

@@ -21,7 +21,7 @@ module sy_dispatch
 );
 
   localparam int unsigned N_SRC = 2;  // program order packet and handler entry packet
-  localparam int unsigned RANK_W = $clog2(MAX_ISSUE_W + 1);
+  localparam int unsigned N_PICK = 2;  // most ops of one class that a packet may hold
 
   // Writers of one packet, indexed by wsrc_e
   typedef struct packed {
@@ -32,18 +32,47 @@ module sy_dispatch
     logic [VREG_AW-1:0]   vreg;
   } writer_t;
 
-  // Ops of one class ahead of a slot
-  function automatic logic [RANK_W-1:0] rank_of(input logic [ISSUE_W-1:0] flags, input int slot);
-    logic [RANK_W-1:0] count;
-    count = '0;
-    for (int k = 0; k < ISSUE_W; k++) begin
-      if (k < slot) count = count + RANK_W'(flags[k]);
+  // Slot selects of the first and second op of a class. Flags of the ops seen
+  // so far replace a count, so that the selects need no adder.
+  function automatic logic [N_PICK-1:0][ISSUE_W-1:0] pick_of(input logic [ISSUE_W-1:0] flags);
+    logic [N_PICK-1:0][ISSUE_W-1:0] pick;
+    logic                           seen_one;
+    logic                           seen_two;
+    pick     = '0;
+    seen_one = 1'b0;
+    seen_two = 1'b0;
+    for (int i = 0; i < ISSUE_W; i++) begin
+      pick[0][i] = flags[i] && !seen_one;
+      pick[1][i] = flags[i] && seen_one && !seen_two;
+      seen_two   = seen_two || (seen_one && flags[i]);
+      seen_one   = seen_one || flags[i];
     end
-    return count;
+    return pick;
   endfunction
 
-  function automatic logic [RANK_W-1:0] count_of(input logic [ISSUE_W-1:0] flags);
-    return rank_of(flags, ISSUE_W);
+  // Slot select of the first op of a class
+  function automatic logic [ISSUE_W-1:0] first_of(input logic [ISSUE_W-1:0] flags);
+    logic [ISSUE_W-1:0] first;
+    logic               seen;
+    seen = 1'b0;
+    for (int i = 0; i < ISSUE_W; i++) begin
+      first[i] = flags[i] && !seen;
+      seen     = seen || flags[i];
+    end
+    return first;
+  endfunction
+
+  // More than limit ops of a class
+  function automatic logic more_than(input logic [ISSUE_W-1:0] flags, input int unsigned limit);
+    logic [N_PICK+1:0] seen;  // seen[k]: at least k ops so far
+    seen    = '0;
+    seen[0] = 1'b1;
+    for (int i = 0; i < ISSUE_W; i++) begin
+      for (int k = N_PICK + 1; k > 0; k--) begin
+        seen[k] = seen[k] || (seen[k-1] && flags[i]);
+      end
+    end
+    return seen[limit+1];
   endfunction
 
   // Illegal .new: no candidate, or a candidate with a .new guard of its own
@@ -60,8 +89,31 @@ module sy_dispatch
     return NUM_SREGS'(1) << idx;
   endfunction
 
-  fetch_pkt_t src_pkt[N_SRC];
-  dec_pkt_t   dec_pkt[N_SRC];
+  // The address sums are written as a parallel prefix adder. Synthesis shares
+  // a plain sum behind the late slot select and builds it as a ripple chain.
+  function automatic logic [XLEN-1:0] add_prefix(input logic [XLEN-1:0] a,
+                                                 input logic [XLEN-1:0] b);
+    logic [XLEN-1:0] generate_bits;
+    logic [XLEN-1:0] propagate_bits;
+    logic [XLEN-1:0] half_sum;
+    generate_bits  = a & b;
+    propagate_bits = a ^ b;
+    half_sum       = propagate_bits;
+    for (int unsigned span = 1; span < XLEN; span = span * 2) begin
+      for (int i = XLEN - 1; i >= int'(span); i--) begin
+        generate_bits[i]  = generate_bits[i] | (propagate_bits[i] & generate_bits[i-span]);
+        propagate_bits[i] = propagate_bits[i] & propagate_bits[i-span];
+      end
+    end
+    return half_sum ^ {generate_bits[XLEN-2:0], 1'b0};
+  endfunction
+
+  fetch_pkt_t src_pkt     [N_SRC];
+  dec_pkt_t   dec_pkt     [N_SRC];
+  logic       src_exc_now [N_SRC];  // packet exception as decoded this cycle
+  coll_t      src_coll_now[N_SRC];
+  logic       src_exc     [N_SRC];  // the same, registered for the handler entry packet
+  coll_t      src_coll    [N_SRC];
 
   assign src_pkt[0] = pkt_i;
   assign src_pkt[1] = vec_pkt_i;
@@ -107,7 +159,6 @@ module sy_dispatch
       sy_decode u_decode (
           .valid_i  (pkt.valid && pkt.op_valid[i]),
           .op_i     (pkt.ops[i]),
-          .pc_i     (pkt.pc),
           .is_salu_o(is_salu[i]),
           .is_ctl_o (is_ctl[i]),
           .is_sls_o (is_sls[i]),
@@ -127,6 +178,23 @@ module sy_dispatch
 
     // CLASS CROSSBAR
     // Slot selects are one-hot per unit, so the routing is an AND-OR tree.
+    // verilator lint_off UNUSEDSIGNAL
+    // The second SALU select is unused in a build with one SALU.
+    logic [N_PICK-1:0][ISSUE_W-1:0] pick_salu;
+    // verilator lint_on UNUSEDSIGNAL
+    logic [N_PICK-1:0][ISSUE_W-1:0] pick_vls;
+    logic [     ISSUE_W-1:0]        pick_ctl;
+    logic [     ISSUE_W-1:0]        pick_sls;
+    logic [     ISSUE_W-1:0]        pick_valu;
+    logic [     ISSUE_W-1:0]        pick_vmac;
+
+    assign pick_salu = pick_of(is_salu);
+    assign pick_vls  = pick_of(is_vls);
+    assign pick_ctl  = first_of(is_ctl);
+    assign pick_sls  = first_of(is_sls);
+    assign pick_valu = first_of(is_valu);
+    assign pick_vmac = first_of(is_vmac);
+
     always_comb begin
       salu = '0;
       ctl  = '0;
@@ -136,19 +204,15 @@ module sy_dispatch
       vls  = '0;
       for (int i = 0; i < ISSUE_W; i++) begin
         for (int u = 0; u < N_SALU; u++) begin
-          if (is_salu[i] && rank_of(is_salu, i) == RANK_W'(u)) begin
-            salu[u] = salu_op_t'(salu[u] | slot_salu[i]);
-          end
+          if (pick_salu[u][i]) salu[u] = salu_op_t'(salu[u] | slot_salu[i]);
         end
         for (int u = 0; u < N_VLS; u++) begin
-          if (is_vls[i] && rank_of(is_vls, i) == RANK_W'(u)) begin
-            vls[u] = vop_t'(vls[u] | slot_vop[i]);
-          end
+          if (pick_vls[u][i]) vls[u] = vop_t'(vls[u] | slot_vop[i]);
         end
-        if (is_ctl[i] && rank_of(is_ctl, i) == '0) ctl = ctl_op_t'(ctl | slot_ctl[i]);
-        if (is_sls[i] && rank_of(is_sls, i) == '0) sls = sls_op_t'(sls | slot_sls[i]);
-        if (is_valu[i] && rank_of(is_valu, i) == '0) valu = vop_t'(valu | slot_vop[i]);
-        if (is_vmac[i] && rank_of(is_vmac, i) == '0) vmac = vop_t'(vmac | slot_vop[i]);
+        if (pick_ctl[i]) ctl = ctl_op_t'(ctl | slot_ctl[i]);
+        if (pick_sls[i]) sls = sls_op_t'(sls | slot_sls[i]);
+        if (pick_valu[i]) valu = vop_t'(valu | slot_vop[i]);
+        if (pick_vmac[i]) vmac = vop_t'(vmac | slot_vop[i]);
       end
 
       // .new candidates
@@ -178,9 +242,8 @@ module sy_dispatch
 
     // LEGALITY
     always_comb begin
-      overflow = count_of(is_salu) > RANK_W'(N_SALU) || count_of(is_ctl) > RANK_W'(1) ||
-          count_of(is_sls) > RANK_W'(1) || count_of(is_valu) > RANK_W'(1) ||
-          count_of(is_vmac) > RANK_W'(1) || count_of(is_vls) > RANK_W'(N_VLS);
+      overflow = more_than(is_salu, N_SALU) || more_than(is_ctl, 1) || more_than(is_sls, 1) ||
+          more_than(is_valu, 1) || more_than(is_vmac, 1) || more_than(is_vls, N_VLS);
 
       placement_bad = (pkt.dly != '0 && (branch != '0 || sync != '0)) ||
                       (pkt.dly == 2'd3 && mem != '0);
@@ -267,26 +330,41 @@ module sy_dispatch
       end
     end
 
+    // ADDRESS SUMS
+    logic [XLEN-1:0] target;
+    logic [XLEN-1:0] loop_start;
+    logic [XLEN-1:0] loop_end;
+
+    assign target     = add_prefix(pkt.pc, ctl.target);
+    assign loop_start = add_prefix(pkt.pc, ctl.loop_start);
+    assign loop_end   = add_prefix(pkt.pc, ctl.loop_end);
+
+    assign src_exc_now[s]  = pkt.valid && (pkt.exc || illegal);
+    assign src_coll_now[s] = coll;
+
     // DECODED PACKET
     // An illegal packet leaves every op invalid, so no unit acts on it.
     always_comb begin
-      dec_pkt[s]         = '0;
-      dec_pkt[s].valid   = pkt.valid;
-      dec_pkt[s].pc      = pkt.pc;
-      dec_pkt[s].next_pc = pkt.next_pc;
-      dec_pkt[s].seq     = pkt.seq;
-      dec_pkt[s].dly     = pkt.dly;
-      dec_pkt[s].loop    = pkt.loop;
-      dec_pkt[s].exc     = pkt.valid && (pkt.exc || illegal);
-      dec_pkt[s].cause   = pkt.exc ? pkt.cause : EXC_ILLEGAL;
-      dec_pkt[s].salu    = salu;
-      dec_pkt[s].ctl     = ctl;
-      dec_pkt[s].sls     = sls;
-      dec_pkt[s].valu    = valu;
-      dec_pkt[s].vmac    = vmac;
-      dec_pkt[s].vls     = vls;
-      dec_pkt[s].coll    = coll;
-      dec_pkt[s].rd_sel  = rd_sel;
+      dec_pkt[s]                = '0;
+      dec_pkt[s].valid          = pkt.valid;
+      dec_pkt[s].pc             = pkt.pc;
+      dec_pkt[s].next_pc        = pkt.next_pc;
+      dec_pkt[s].seq            = pkt.seq;
+      dec_pkt[s].dly            = pkt.dly;
+      dec_pkt[s].loop           = pkt.loop;
+      dec_pkt[s].exc            = src_exc[s];
+      dec_pkt[s].cause          = pkt.exc ? pkt.cause : EXC_ILLEGAL;
+      dec_pkt[s].salu           = salu;
+      dec_pkt[s].ctl            = ctl;
+      dec_pkt[s].ctl.target     = target;
+      dec_pkt[s].ctl.loop_start = loop_start;
+      dec_pkt[s].ctl.loop_end   = loop_end;
+      dec_pkt[s].sls            = sls;
+      dec_pkt[s].valu           = valu;
+      dec_pkt[s].vmac           = vmac;
+      dec_pkt[s].vls            = vls;
+      dec_pkt[s].coll           = src_coll[s];
+      dec_pkt[s].rd_sel         = rd_sel;
       if (dec_pkt[s].exc) begin
         for (int u = 0; u < MAX_SALU; u++) dec_pkt[s].salu[u].valid = 1'b0;
         for (int u = 0; u < N_VLS; u++) dec_pkt[s].vls[u].valid = 1'b0;
@@ -299,24 +377,42 @@ module sy_dispatch
     end
   end
 
-  // HANDLER ENTRY SUMS
+  // HANDLER ENTRY CHECKS AND SUMS
   // The side buffer packet holds still while fetch reports it ready, and the
   // control unit takes an interrupt only after a full cycle of ready. The
-  // packet's address sums are therefore registered, so that synthesis cannot
-  // share one adder between the two decoders behind the late handler select.
-  logic     [2:0][XLEN-1:0] vec_sums_d;
-  logic     [2:0][XLEN-1:0] vec_sums_q;
-  dec_pkt_t                 vec_dec;
+  // packet's exception, collision matrix and address sums are therefore
+  // registered, which keeps them off the path from the side buffer and stops
+  // synthesis from sharing one adder between the two decoders behind the late
+  // handler select.
+  typedef struct packed {
+    logic                 exc;
+    coll_t                coll;
+    logic [2:0][XLEN-1:0] sums;
+  } vec_held_t;
 
-  assign vec_sums_d = {dec_pkt[1].ctl.target, dec_pkt[1].ctl.loop_start, dec_pkt[1].ctl.loop_end};
+  vec_held_t vec_held_d;
+  vec_held_t vec_held_q;
+  dec_pkt_t  vec_dec;
+
+  assign src_exc[0]  = src_exc_now[0];
+  assign src_coll[0] = src_coll_now[0];
+
+  always_comb begin
+    vec_held_d.exc  = src_exc_now[1];
+    vec_held_d.coll = src_coll_now[1];
+    vec_held_d.sums = {dec_pkt[1].ctl.target, dec_pkt[1].ctl.loop_start, dec_pkt[1].ctl.loop_end};
+  end
 
   always_ff @(posedge clk_i) begin
-    vec_sums_q <= vec_sums_d;
+    vec_held_q <= vec_held_d;
   end
+
+  assign src_exc[1]  = vec_held_q.exc;
+  assign src_coll[1] = vec_held_q.coll;
 
   always_comb begin
     vec_dec = dec_pkt[1];
-    {vec_dec.ctl.target, vec_dec.ctl.loop_start, vec_dec.ctl.loop_end} = vec_sums_q;
+    {vec_dec.ctl.target, vec_dec.ctl.loop_start, vec_dec.ctl.loop_end} = vec_held_q.sums;
   end
 
   // EX1 REGISTER
@@ -367,7 +463,7 @@ module sy_dispatch
              pkt_i.valid && !pkt_i.exc |-> (pkt_i.op_valid & (pkt_i.op_valid + 1'b1)) == '0)
   `SY_ASSERT(op_valid_in_width, pkt_i.valid && !pkt_i.exc |-> (pkt_i.op_valid & ~SlotMask) == '0)
   `SY_ASSERT(vec_pkt_present, redirect_i.valid && redirect_i.vec |-> vec_pkt_i.valid)
-  `SY_ASSERT(vec_sums_current, redirect_i.valid && redirect_i.vec |-> vec_sums_q == vec_sums_d)
+  `SY_ASSERT(vec_held_current, redirect_i.valid && redirect_i.vec |-> vec_held_q == vec_held_d)
   `SY_ASSERT(stall_only_with_packet, ex_stall_i |-> ex_pkt_q.valid)
   `SY_ASSERT(stall_holds, ex_stall_i && !redirect_i.valid |=> $stable(ex_pkt_q))
   `SY_ASSERT(rd_sel_current, ex_pkt_q.valid |-> rd_sel_match)
