@@ -101,6 +101,32 @@ module sy_vlsu
     return result;
   endfunction
 
+  // Carry-save step and a Kogge-Stone add for the strided addresses. Synthesis
+  // builds a plain + as a ripple chain, which the expansion cannot afford.
+  function automatic logic [1:0][ADDR_W-1:0] carry_save(input logic [ADDR_W-1:0] a,
+                                                        input logic [ADDR_W-1:0] b,
+                                                        input logic [ADDR_W-1:0] c);
+    logic [1:0][ADDR_W-1:0] result;
+    result[0] = a ^ b ^ c;
+    result[1] = ((a & b) | (a & c) | (b & c)) << 1;
+    return result;
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] prefix_add(input logic [ADDR_W-1:0] a,
+                                                   input logic [ADDR_W-1:0] b);
+    logic [ADDR_W-1:0] generate_bits;
+    logic [ADDR_W-1:0] propagate_bits;
+    generate_bits  = a & b;
+    propagate_bits = a ^ b;
+    for (int d = 1; d < ADDR_W; d = d * 2) begin
+      for (int i = ADDR_W - 1; i >= d; i--) begin
+        generate_bits[i]  = generate_bits[i] | (propagate_bits[i] & generate_bits[i-d]);
+        propagate_bits[i] = propagate_bits[i] & propagate_bits[i-d];
+      end
+    end
+    return (a ^ b) ^ (generate_bits << 1);
+  endfunction
+
   // The highest matching byte wins, so a strided store whose elements overlap
   // leaves the last element in memory, as a sequence of stores would.
   function automatic logic [8:0] last_match(input logic [VBYTES-1:0] match, input vbytes_t data);
@@ -226,15 +252,12 @@ module sy_vlsu
   // The expansion works on the first strided op at issue, or on the second
   // strided op of the packet in V1 while the first one runs. The choice comes
   // from flops, so the bank grant never reaches the expansion.
-  always_comb begin
-    issue_slot = issue_first;
-    if (!(is_live[issue_first] && is_strided[issue_first])) begin
-      issue_slot = !issue_first;
-    end
-    expand_slot = chain_ready ? !eng_slot_q : issue_slot;
-  end
+  logic [N_VLS-1:0] live_strided;
 
-  assign issue_strided = (is_live[0] && is_strided[0]) || (is_live[1] && is_strided[1]);
+  assign live_strided  = is_live & is_strided;
+  assign issue_strided = live_strided != '0;
+  assign issue_slot    = live_strided[1] && (!live_strided[0] || issue_first);
+  assign expand_slot   = chain_ready ? !eng_slot_q : issue_slot;
 
   for (genvar k = 0; k < N_VLS; k++) begin : g_slot_terms
     logic [ADDR_W-1:0] base;
@@ -243,13 +266,37 @@ module sy_vlsu
     assign base   = chain_ready ? slot_base_q[k] : op_i[k].s0[ADDR_W-1:0];
     assign stride = chain_ready ? slot_stride_q[k] : op_i[k].s1[ADDR_W-1:0];
 
+    // small multiples as sums of shifted strides
     for (genvar l = 0; l < LO_N; l++) begin : g_low
-      assign low_product[k][l] = ADDR_W'(l) * stride;
+      localparam logic [LO_W-1:0] MULTIPLE = LO_W'(l);
+
+      always_comb begin
+        logic [1:0][ADDR_W-1:0] partial;
+        partial = '0;
+        for (int i = 0; i < LO_W; i++) begin
+          if (MULTIPLE[i]) begin
+            partial = carry_save(partial[0], partial[1], stride << i);
+          end
+        end
+        low_product[k][l] = prefix_add(partial[0], partial[1]);
+      end
     end
 
+    // high bases, with the byte offset as a constant operand
     for (genvar o = 0; o < OFFSETS; o++) begin : g_offset
       for (genvar h = 0; h < HI_N; h++) begin : g_high
-        assign high_base[k][o][h] = base + ADDR_W'(o) + ADDR_W'(h * LO_N) * stride;
+        localparam logic [IDX_W-1:0] MULTIPLE = IDX_W'(h * LO_N);
+
+        always_comb begin
+          logic [1:0][ADDR_W-1:0] partial;
+          partial = {ADDR_W'(o), base};
+          for (int i = LO_W; i < IDX_W; i++) begin
+            if (MULTIPLE[i]) begin
+              partial = carry_save(partial[0], partial[1], stride << i);
+            end
+          end
+          high_base[k][o][h] = prefix_add(partial[0], partial[1]);
+        end
       end
     end
   end
@@ -276,7 +323,7 @@ module sy_vlsu
       endcase
     end
 
-    assign byte_addr[j] = byte_high[j] + byte_low[j];
+    assign byte_addr[j] = prefix_add(byte_high[j], byte_low[j]);
   end
 
   assign issue  = issue_i && ready_o;
