@@ -101,32 +101,6 @@ module sy_vlsu
     return result;
   endfunction
 
-  // Carry-save step and a Kogge-Stone add for the strided addresses. Synthesis
-  // builds a plain + as a ripple chain, which the expansion cannot afford.
-  function automatic logic [1:0][ADDR_W-1:0] carry_save(input logic [ADDR_W-1:0] a,
-                                                        input logic [ADDR_W-1:0] b,
-                                                        input logic [ADDR_W-1:0] c);
-    logic [1:0][ADDR_W-1:0] result;
-    result[0] = a ^ b ^ c;
-    result[1] = ((a & b) | (a & c) | (b & c)) << 1;
-    return result;
-  endfunction
-
-  function automatic logic [ADDR_W-1:0] prefix_add(input logic [ADDR_W-1:0] a,
-                                                   input logic [ADDR_W-1:0] b);
-    logic [ADDR_W-1:0] generate_bits;
-    logic [ADDR_W-1:0] propagate_bits;
-    generate_bits  = a & b;
-    propagate_bits = a ^ b;
-    for (int d = 1; d < ADDR_W; d = d * 2) begin
-      for (int i = ADDR_W - 1; i >= d; i--) begin
-        generate_bits[i]  = generate_bits[i] | (propagate_bits[i] & generate_bits[i-d]);
-        propagate_bits[i] = propagate_bits[i] & propagate_bits[i-d];
-      end
-    end
-    return (a ^ b) ^ (generate_bits << 1);
-  endfunction
-
   // The highest matching byte wins, so a strided store whose elements overlap
   // leaves the last element in memory, as a sequence of stores would.
   function automatic logic [8:0] last_match(input logic [VBYTES-1:0] match, input vbytes_t data);
@@ -231,22 +205,16 @@ module sy_vlsu
   // STRIDED ADDRESS EXPANSION
   // Byte j of the vector sits at base + (j >> e) * stride + (j mod 2^e). Each
   // slot forms its 2^LO_W small multiples and its high bases (base, byte offset
-  // and the high part of the product) on its own, so the slot choice, which
-  // waits for the decode, only selects finished terms. Each byte then takes
-  // one high base and one small multiple by its size and adds them once.
+  // and the high part of the product), and from them the whole address set by
+  // its own size. The slot choice waits for the decode, so it only selects
+  // finished addresses.
   localparam int unsigned OFFSETS = 4;  // byte offsets within a word
 
   logic              chain_ready;
   logic              issue_slot;
   logic              issue_strided;
   logic              expand_slot;
-  logic [       1:0] expand_size;
-  logic [ADDR_W-1:0] low_product   [  N_VLS] [   LO_N];
-  logic [ADDR_W-1:0] high_base     [  N_VLS] [OFFSETS] [HI_N];
-  logic [ADDR_W-1:0] expand_low    [   LO_N];
-  logic [ADDR_W-1:0] expand_high   [OFFSETS] [   HI_N];
-  logic [ADDR_W-1:0] byte_low      [ VBYTES];
-  logic [ADDR_W-1:0] byte_high     [ VBYTES];
+  logic [ADDR_W-1:0] slot_addr     [  N_VLS] [ VBYTES];
   logic [ADDR_W-1:0] byte_addr     [ VBYTES];
 
   // The expansion works on the first strided op at issue, or on the second
@@ -262,69 +230,50 @@ module sy_vlsu
   for (genvar k = 0; k < N_VLS; k++) begin : g_slot_terms
     logic [ADDR_W-1:0] base;
     logic [ADDR_W-1:0] stride;
+    logic [       1:0] size;
+    logic [ADDR_W-1:0] low_product[LO_N];
+    logic [ADDR_W-1:0] high_base  [OFFSETS] [HI_N];
 
     assign base   = chain_ready ? slot_base_q[k] : op_i[k].s0[ADDR_W-1:0];
     assign stride = chain_ready ? slot_stride_q[k] : op_i[k].s1[ADDR_W-1:0];
+    assign size   = chain_ready ? slot_size_q[k] : op_i[k].op.body[9:8];
 
-    // small multiples as sums of shifted strides
     for (genvar l = 0; l < LO_N; l++) begin : g_low
-      localparam logic [LO_W-1:0] MULTIPLE = LO_W'(l);
-
-      always_comb begin
-        logic [1:0][ADDR_W-1:0] partial;
-        partial = '0;
-        for (int i = 0; i < LO_W; i++) begin
-          if (MULTIPLE[i]) begin
-            partial = carry_save(partial[0], partial[1], stride << i);
-          end
-        end
-        low_product[k][l] = prefix_add(partial[0], partial[1]);
-      end
+      assign low_product[l] = ADDR_W'(l) * stride;
     end
 
-    // high bases, with the byte offset as a constant operand
     for (genvar o = 0; o < OFFSETS; o++) begin : g_offset
       for (genvar h = 0; h < HI_N; h++) begin : g_high
-        localparam logic [IDX_W-1:0] MULTIPLE = IDX_W'(h * LO_N);
-
-        always_comb begin
-          logic [1:0][ADDR_W-1:0] partial;
-          partial = {ADDR_W'(o), base};
-          for (int i = LO_W; i < IDX_W; i++) begin
-            if (MULTIPLE[i]) begin
-              partial = carry_save(partial[0], partial[1], stride << i);
-            end
-          end
-          high_base[k][o][h] = prefix_add(partial[0], partial[1]);
-        end
+        assign high_base[o][h] = base + ADDR_W'(o) + ADDR_W'(h * LO_N) * stride;
       end
     end
-  end
 
-  assign expand_low  = low_product[expand_slot];
-  assign expand_high = high_base[expand_slot];
-  assign expand_size = chain_ready ? slot_size_q[expand_slot] : op_i[expand_slot].op.body[9:8];
+    for (genvar j = 0; j < VBYTES; j++) begin : g_byte_addr
+      logic [ADDR_W-1:0] byte_low;
+      logic [ADDR_W-1:0] byte_high;
 
-  for (genvar j = 0; j < VBYTES; j++) begin : g_byte_addr
-    always_comb begin
-      unique case (expand_size)
-        2'd1: begin
-          byte_high[j] = expand_high[j%2][(j/2)/LO_N];
-          byte_low[j]  = expand_low[(j/2)%LO_N];
-        end
-        2'd2: begin
-          byte_high[j] = expand_high[j%4][(j/4)/LO_N];
-          byte_low[j]  = expand_low[(j/4)%LO_N];
-        end
-        default: begin
-          byte_high[j] = expand_high[0][j/LO_N];
-          byte_low[j]  = expand_low[j%LO_N];
-        end
-      endcase
+      always_comb begin
+        unique case (size)
+          2'd1: begin
+            byte_high = high_base[j%2][(j/2)/LO_N];
+            byte_low  = low_product[(j/2)%LO_N];
+          end
+          2'd2: begin
+            byte_high = high_base[j%4][(j/4)/LO_N];
+            byte_low  = low_product[(j/4)%LO_N];
+          end
+          default: begin
+            byte_high = high_base[0][j/LO_N];
+            byte_low  = low_product[j%LO_N];
+          end
+        endcase
+      end
+
+      assign slot_addr[k][j] = byte_high + byte_low;
     end
-
-    assign byte_addr[j] = prefix_add(byte_high[j], byte_low[j]);
   end
+
+  assign byte_addr = slot_addr[expand_slot];
 
   assign issue  = issue_i && ready_o;
   assign second = !first_q;
