@@ -205,79 +205,75 @@ module sy_vlsu
   // STRIDED ADDRESS EXPANSION
   // Byte j of the vector sits at base + (j >> e) * stride + (j mod 2^e). Each
   // slot forms its 2^LO_W small multiples and its high bases (base, byte offset
-  // and the high part of the product) on its own, so the slot choice, which
-  // waits for the decode, only selects finished terms. Each byte then takes
-  // one high base and one small multiple by its size and adds them once.
+  // and the high part of the product), and from them the whole address set by
+  // its own size. The slot choice waits for the decode, so it only selects
+  // finished addresses.
   localparam int unsigned OFFSETS = 4;  // byte offsets within a word
 
   logic              chain_ready;
   logic              issue_slot;
   logic              issue_strided;
   logic              expand_slot;
-  logic [       1:0] expand_size;
-  logic [ADDR_W-1:0] low_product   [  N_VLS] [   LO_N];
-  logic [ADDR_W-1:0] high_base     [  N_VLS] [OFFSETS] [HI_N];
-  logic [ADDR_W-1:0] expand_low    [   LO_N];
-  logic [ADDR_W-1:0] expand_high   [OFFSETS] [   HI_N];
-  logic [ADDR_W-1:0] byte_low      [ VBYTES];
-  logic [ADDR_W-1:0] byte_high     [ VBYTES];
+  logic [ADDR_W-1:0] slot_addr     [  N_VLS] [ VBYTES];
   logic [ADDR_W-1:0] byte_addr     [ VBYTES];
 
   // The expansion works on the first strided op at issue, or on the second
   // strided op of the packet in V1 while the first one runs. The choice comes
   // from flops, so the bank grant never reaches the expansion.
-  always_comb begin
-    issue_slot = issue_first;
-    if (!(is_live[issue_first] && is_strided[issue_first])) begin
-      issue_slot = !issue_first;
-    end
-    expand_slot = chain_ready ? !eng_slot_q : issue_slot;
-  end
+  logic [N_VLS-1:0] live_strided;
 
-  assign issue_strided = (is_live[0] && is_strided[0]) || (is_live[1] && is_strided[1]);
+  assign live_strided  = is_live & is_strided;
+  assign issue_strided = live_strided != '0;
+  assign issue_slot    = live_strided[1] && (!live_strided[0] || issue_first);
+  assign expand_slot   = chain_ready ? !eng_slot_q : issue_slot;
 
   for (genvar k = 0; k < N_VLS; k++) begin : g_slot_terms
     logic [ADDR_W-1:0] base;
     logic [ADDR_W-1:0] stride;
+    logic [       1:0] size;
+    logic [ADDR_W-1:0] low_product[LO_N];
+    logic [ADDR_W-1:0] high_base  [OFFSETS] [HI_N];
 
     assign base   = chain_ready ? slot_base_q[k] : op_i[k].s0[ADDR_W-1:0];
     assign stride = chain_ready ? slot_stride_q[k] : op_i[k].s1[ADDR_W-1:0];
+    assign size   = chain_ready ? slot_size_q[k] : op_i[k].op.body[9:8];
 
     for (genvar l = 0; l < LO_N; l++) begin : g_low
-      assign low_product[k][l] = ADDR_W'(l) * stride;
+      assign low_product[l] = ADDR_W'(l) * stride;
     end
 
     for (genvar o = 0; o < OFFSETS; o++) begin : g_offset
       for (genvar h = 0; h < HI_N; h++) begin : g_high
-        assign high_base[k][o][h] = base + ADDR_W'(o) + ADDR_W'(h * LO_N) * stride;
+        assign high_base[o][h] = base + ADDR_W'(o) + ADDR_W'(h * LO_N) * stride;
       end
     end
-  end
 
-  assign expand_low  = low_product[expand_slot];
-  assign expand_high = high_base[expand_slot];
-  assign expand_size = chain_ready ? slot_size_q[expand_slot] : op_i[expand_slot].op.body[9:8];
+    for (genvar j = 0; j < VBYTES; j++) begin : g_byte_addr
+      logic [ADDR_W-1:0] byte_low;
+      logic [ADDR_W-1:0] byte_high;
 
-  for (genvar j = 0; j < VBYTES; j++) begin : g_byte_addr
-    always_comb begin
-      unique case (expand_size)
-        2'd1: begin
-          byte_high[j] = expand_high[j%2][(j/2)/LO_N];
-          byte_low[j]  = expand_low[(j/2)%LO_N];
-        end
-        2'd2: begin
-          byte_high[j] = expand_high[j%4][(j/4)/LO_N];
-          byte_low[j]  = expand_low[(j/4)%LO_N];
-        end
-        default: begin
-          byte_high[j] = expand_high[0][j/LO_N];
-          byte_low[j]  = expand_low[j%LO_N];
-        end
-      endcase
+      always_comb begin
+        unique case (size)
+          2'd1: begin
+            byte_high = high_base[j%2][(j/2)/LO_N];
+            byte_low  = low_product[(j/2)%LO_N];
+          end
+          2'd2: begin
+            byte_high = high_base[j%4][(j/4)/LO_N];
+            byte_low  = low_product[(j/4)%LO_N];
+          end
+          default: begin
+            byte_high = high_base[0][j/LO_N];
+            byte_low  = low_product[j%LO_N];
+          end
+        endcase
+      end
+
+      assign slot_addr[k][j] = byte_high + byte_low;
     end
-
-    assign byte_addr[j] = byte_high[j] + byte_low[j];
   end
+
+  assign byte_addr = slot_addr[expand_slot];
 
   assign issue  = issue_i && ready_o;
   assign second = !first_q;
