@@ -669,8 +669,8 @@ at their pins.
      - equivalent (exit 0)
      - 76
    * - large ``sy_dtcm``
-     - not run
-     - -
+     - equivalent (exit 0)
+     - 47
    * - large ``sy_dma_slave``
      - equivalent (exit 0)
      - 37
@@ -692,6 +692,11 @@ at their pins.
    * - large-v128 ``sy_vmac``
      - equivalent (exit 0)
      - 113
+
+Every large block was proved equal to its RTL. The proof of the small build
+whole ran with four threads and had used 36 minutes of its 60-minute budget
+without an answer when this note was written, so it has not passed. The
+times above are wall times on the loaded machine, with two threads a proof.
 
 Netlist checks
 --------------
