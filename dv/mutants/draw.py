@@ -264,7 +264,11 @@ def main():
                     pools[kind].append(key)
                     lines[key] = (unit, kind, text)
 
-    next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
+    # Ids of rows that left the table are never given again.
+    history = subprocess.run(["git", "-C", str(ROOT), "log", "-p", "--format=", "--", str(TABLE)],
+                             capture_output=True, text=True).stdout
+    used = [int(number) for number in re.findall(r"^[-+ ]?M(\d{3})\t", history, re.MULTILINE)]
+    next_id = 1 + max([int(row["id"][1:]) for row in rows] + used, default=0)
     with tempfile.TemporaryDirectory() as workdir:
         for kind, pool in pools.items():
             have = sum(row["class"] == kind for row in rows)
