@@ -71,7 +71,8 @@ module sy_fetch
   logic [ LINE_AW-1:0]              resteer_line;
   logic                             target_fetch;
   logic [ LINE_AW-1:0]              target_line;
-  logic [         1:0]              follow_ok;
+  logic [         1:0]              follow_plain_ok;
+  logic [         1:0]              follow_ret_ok;
   logic [         1:0][LINE_AW-1:0] follow_end;
   logic [         1:0][LINE_AW-1:0] follow_start;
   logic                             dma_write;
@@ -99,7 +100,8 @@ module sy_fetch
       .resteer_line_o (resteer_line),
       .target_fetch_o (target_fetch),
       .target_line_o  (target_line),
-      .follow_ok_o    (follow_ok),
+      .follow_ok_o    (follow_plain_ok),
+      .follow_ret_ok_o(follow_ret_ok),
       .follow_end_o   (follow_end),
       .follow_start_o (follow_start),
       .lb_inval_i     (dma_write),
@@ -202,27 +204,73 @@ module sy_fetch
   // Without the body in the loop buffer, F0 jumps to the start lines once the
   // lines of the end packet are requested, then leaves the next pass to the
   // buffer.
+  // The next line is worked out for the target and for the other request,
+  // each with and without a return commit, and the late commit decision only
+  // picks among them.
+  typedef struct packed {
+    logic [1:0]         now;
+    logic [LINE_AW-1:0] after;
+  } follow_t;
+
+  function automatic follow_t follow_pick(input logic [LINE_AW-1:0] line, input logic [1:0] ok,
+                                          input logic [1:0] done,
+                                          input logic [1:0][LINE_AW-1:0] end_line,
+                                          input logic [1:0][LINE_AW-1:0] start_line);
+    follow_t r;
+    r.now   = '0;
+    r.after = line + LINE_AW'(2);
+    for (int n = 1; n >= 0; n--) begin
+      if (ok[n] && !done[n] && (line == end_line[n] || line == end_line[n] + LINE_AW'(1))) begin
+        r.now    = '0;
+        r.now[n] = 1'b1;
+        r.after  = start_line[n];
+      end
+    end
+    return r;
+  endfunction
+
+  logic               ret;
+  logic [        1:0] follow_ok;
   logic [        1:0] followed_q;
   logic [        1:0] followed;
+  logic [        1:0] early_followed;
   logic [        1:0] follow_now;
   logic [LINE_AW-1:0] line_after;
+  follow_t            early_plain;
+  follow_t            early_ret;
+  follow_t            target_plain;
+  follow_t            target_ret;
+  follow_t            follow_sel;
+
+  assign ret = commit_i.valid && commit_i.br_taken && commit_i.br_ret;
+  assign follow_ok = ret ? follow_ret_ok : follow_plain_ok;
 
   // A taken branch truncates the buffer and may drop followed start lines, so
   // a back-edge can be followed again after it.
-  assign followed = (redirect_i.valid || target_now) ? 2'b00 : followed_q;
+  assign early_followed = redirect_i.valid ? 2'b00 : followed_q;
+  assign followed = target_now ? 2'b00 : early_followed;
+
+  assign early_plain = follow_pick(early_line, follow_plain_ok, early_followed, follow_end,
+                                   follow_start);
+  assign early_ret = follow_pick(early_line, follow_ret_ok, early_followed, follow_end,
+                                 follow_start);
+  assign target_plain = follow_pick(target_line, follow_plain_ok, 2'b00, follow_end,
+                                    follow_start);
+  assign target_ret = follow_pick(target_line, follow_ret_ok, 2'b00, follow_end, follow_start);
 
   always_comb begin
-    follow_now = '0;
-    line_after = fetch_line + LINE_AW'(2);
-    for (int n = 1; n >= 0; n--) begin
-      if (follow_ok[n] && !followed[n] &&
-          (fetch_line == follow_end[n] || fetch_line == follow_end[n] + LINE_AW'(1))) begin
-        follow_now = '0;
-        follow_now[n] = 1'b1;
-        line_after = follow_start[n];
-      end
-    end
+    case ({
+      target_now, ret
+    })
+      2'b00:   follow_sel = early_plain;
+      2'b01:   follow_sel = early_ret;
+      2'b10:   follow_sel = target_plain;
+      default: follow_sel = target_ret;
+    endcase
   end
+
+  assign follow_now = follow_sel.now;
+  assign line_after = follow_sel.after;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

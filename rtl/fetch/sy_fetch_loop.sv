@@ -42,7 +42,8 @@ module sy_fetch_loop
     input logic dma_write_i,
     output logic inval_o,
     // back-edge hints for F0
-    output logic [1:0] follow_ok_o,
+    output logic [1:0] follow_ok_o,  // no return commits this cycle
+    output logic [1:0] follow_ret_ok_o,  // a return commits this cycle
     output logic [1:0][LINE_AW-1:0] follow_end_o,
     output logic [1:0][LINE_AW-1:0] follow_start_o,
     // pipeline
@@ -223,6 +224,7 @@ module sy_fetch_loop
   // handler the flush judged it against the outer handler instead.
   logic       ret;
   logic [1:0] ret_fresh;
+  logic [1:0] follow_base;
 
   assign ret = commit_i.valid && commit_i.br_taken && commit_i.br_ret;
 
@@ -239,21 +241,25 @@ module sy_fetch_loop
   // is enough. Otherwise the end line and the line after it are needed.
   // In a flush cycle F0 already requests the restart lines, so the hints come
   // from the committed loop registers that the flush loads.
+  // Both outcomes of a return commit are given, and F0 picks one in its last
+  // mux level, because the commit decision arrives late.
   always_comb begin
     logic [LINE_SHIFT+LINE_AW-1:2] last;
     logic [         LINE_AW-1:0] start;
     for (int n = 0; n < 2; n++) begin
+      follow_base[n] = live[n] && loop_q[n].known && loop_q[n].count > XLEN'(1) &&
+                       !loop_q[n].started && !loop_q[n].body && !setup_pend[n];
       if (flush_i) begin
         last = loop_state_i.last[n][LINE_SHIFT+LINE_AW-1:2];
         start = loop_state_i.start[n][LINE_SHIFT+:LINE_AW];
         follow_ok_o[n] = loop_state_i.count[n] > XLEN'(1) &&
                          resume_pc_i > loop_state_i.start[n];
+        follow_ret_ok_o[n] = follow_ok_o[n];
       end else begin
         last = loop_q[n].last[LINE_SHIFT+LINE_AW-1:2];
         start = loop_q[n].start[LINE_SHIFT+:LINE_AW];
-        follow_ok_o[n] = live[n] && loop_q[n].known && loop_q[n].count > XLEN'(1) &&
-                         !(ret ? ret_fresh[n] : loop_q[n].fresh) && !loop_q[n].started &&
-                         !loop_q[n].body && !setup_pend[n];
+        follow_ok_o[n] = follow_base[n] && !loop_q[n].fresh;
+        follow_ret_ok_o[n] = follow_base[n] && !ret_fresh[n];
       end
       follow_end_o[n] = last[LINE_SHIFT+:LINE_AW] - LINE_AW'(last[LINE_SHIFT-1:2] == '0);
       follow_start_o[n] = start;

@@ -29,6 +29,7 @@ module sy_fetch_pa
     output logic [LINE_AW-1:0] target_line_o,
     // back-edge hints for F0
     output logic [1:0] follow_ok_o,
+    output logic [1:0] follow_ret_ok_o,
     output logic [1:0][LINE_AW-1:0] follow_end_o,
     output logic [1:0][LINE_AW-1:0] follow_start_o,
     input logic lb_inval_i,  // DMA write into the ITCM
@@ -343,6 +344,7 @@ module sy_fetch_pa
       .dma_write_i   (lb_inval_i),
       .inval_o       (inval),
       .follow_ok_o   (follow_ok_o),
+      .follow_ret_ok_o(follow_ret_ok_o),
       .follow_end_o  (follow_end_o),
       .follow_start_o(follow_start_o),
       .commit_i      (commit_i),
