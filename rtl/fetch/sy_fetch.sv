@@ -212,10 +212,9 @@ module sy_fetch
     logic [LINE_AW-1:0] after;
   } follow_t;
 
-  function automatic follow_t follow_pick(input logic [LINE_AW-1:0] line, input logic [1:0] ok,
-                                          input logic [1:0] done,
-                                          input logic [1:0][LINE_AW-1:0] end_line,
-                                          input logic [1:0][LINE_AW-1:0] start_line);
+  function automatic follow_t follow_pick(
+      input logic [LINE_AW-1:0] line, input logic [1:0] ok, input logic [1:0] done,
+      input logic [1:0][LINE_AW-1:0] end_line, input logic [1:0][LINE_AW-1:0] start_line);
     follow_t r;
     r.now   = '0;
     r.after = line + LINE_AW'(2);
@@ -229,18 +228,18 @@ module sy_fetch
     return r;
   endfunction
 
-  logic               ret;
-  logic [        1:0] follow_ok;
-  logic [        1:0] followed_q;
-  logic [        1:0] followed;
-  logic [        1:0] early_followed;
-  logic [        1:0] follow_now;
-  logic [LINE_AW-1:0] line_after;
-  follow_t            early_plain;
-  follow_t            early_ret;
-  follow_t            target_plain;
-  follow_t            target_ret;
-  follow_t            follow_sel;
+  logic                  ret;
+  logic    [        1:0] follow_ok;
+  logic    [        1:0] followed_q;
+  logic    [        1:0] followed;
+  logic    [        1:0] early_followed;
+  logic    [        1:0] follow_now;
+  logic    [LINE_AW-1:0] line_after;
+  follow_t               early_plain;
+  follow_t               early_ret;
+  follow_t               target_plain;
+  follow_t               target_ret;
+  follow_t               follow_sel;
 
   assign ret = commit_i.valid && commit_i.br_taken && commit_i.br_ret;
   assign follow_ok = ret ? follow_ret_ok : follow_plain_ok;
@@ -250,12 +249,13 @@ module sy_fetch
   assign early_followed = redirect_i.valid ? 2'b00 : followed_q;
   assign followed = target_now ? 2'b00 : early_followed;
 
-  assign early_plain = follow_pick(early_line, follow_plain_ok, early_followed, follow_end,
-                                   follow_start);
-  assign early_ret = follow_pick(early_line, follow_ret_ok, early_followed, follow_end,
-                                 follow_start);
-  assign target_plain = follow_pick(target_line, follow_plain_ok, 2'b00, follow_end,
-                                    follow_start);
+  assign early_plain = follow_pick(
+      early_line, follow_plain_ok, early_followed, follow_end, follow_start
+  );
+  assign early_ret = follow_pick(
+      early_line, follow_ret_ok, early_followed, follow_end, follow_start
+  );
+  assign target_plain = follow_pick(target_line, follow_plain_ok, 2'b00, follow_end, follow_start);
   assign target_ret = follow_pick(target_line, follow_ret_ok, 2'b00, follow_end, follow_start);
 
   always_comb begin

@@ -37,6 +37,8 @@ module sy_fetch_loop
     output logic jump_in_body_o,  // that B's target sits in the held body it left
     // capture
     output logic [SP_W-1:0] slot_o,
+    output logic slot_zero_o,  // slot_o is zero because a start opens a fresh region
+    output logic [SP_W-1:0] slot_q_o,
     output logic in_region_o,
     output logic slot_free_o,
     input logic dma_write_i,
@@ -132,6 +134,20 @@ module sy_fetch_loop
   assign base_slot[0] = (any_in_body[1] && !any_start[1]) ? slot_q : '0;
   assign base_slot[1] = (any_in_body[0] && !any_start[0]) ? slot_q : '0;
   assign cur_slot = any_start[0] ? base_slot[0] : any_start[1] ? base_slot[1] : slot_q;
+
+  // The slot is either the capture pointer or zero, so the loop buffer reads
+  // both from registers and this select comes last.
+  logic slot_zero;
+
+  always_comb begin
+    if (any_start[0]) begin
+      slot_zero = !(any_in_body[1] && !any_start[1]);
+    end else if (any_start[1]) begin
+      slot_zero = !any_in_body[0];
+    end else begin
+      slot_zero = 1'b0;
+    end
+  end
   assign in_region = |any_in_body || |any_start;
   assign slot_free = !cur_slot[SP_W-1];
 
@@ -193,6 +209,8 @@ module sy_fetch_loop
   assign back_pc_o = back_pc;
   assign end_o = |end_hit;
   assign slot_o = cur_slot;
+  assign slot_zero_o = slot_zero;
+  assign slot_q_o = slot_q;
   assign in_region_o = in_region;
   assign slot_free_o = slot_free;
 
@@ -245,15 +263,14 @@ module sy_fetch_loop
   // mux level, because the commit decision arrives late.
   always_comb begin
     logic [LINE_SHIFT+LINE_AW-1:2] last;
-    logic [         LINE_AW-1:0] start;
+    logic [           LINE_AW-1:0] start;
     for (int n = 0; n < 2; n++) begin
       follow_base[n] = live[n] && loop_q[n].known && loop_q[n].count > XLEN'(1) &&
                        !loop_q[n].started && !loop_q[n].body && !setup_pend[n];
       if (flush_i) begin
         last = loop_state_i.last[n][LINE_SHIFT+LINE_AW-1:2];
         start = loop_state_i.start[n][LINE_SHIFT+:LINE_AW];
-        follow_ok_o[n] = loop_state_i.count[n] > XLEN'(1) &&
-                         resume_pc_i > loop_state_i.start[n];
+        follow_ok_o[n] = loop_state_i.count[n] > XLEN'(1) && resume_pc_i > loop_state_i.start[n];
         follow_ret_ok_o[n] = follow_ok_o[n];
       end else begin
         last = loop_q[n].last[LINE_SHIFT+LINE_AW-1:2];
@@ -261,7 +278,7 @@ module sy_fetch_loop
         follow_ok_o[n] = follow_base[n] && !loop_q[n].fresh;
         follow_ret_ok_o[n] = follow_base[n] && !ret_fresh[n];
       end
-      follow_end_o[n] = last[LINE_SHIFT+:LINE_AW] - LINE_AW'(last[LINE_SHIFT-1:2] == '0);
+      follow_end_o[n]   = last[LINE_SHIFT+:LINE_AW] - LINE_AW'(last[LINE_SHIFT-1:2] == '0);
       follow_start_o[n] = start;
     end
   end
@@ -533,6 +550,7 @@ module sy_fetch_loop
 
   `SY_ASSERT_KNOWN(state_known, {slot_q, pend_count_q, hold_q, move_flight_q})
   `SY_ASSERT(pointer_in_range, slot_q <= SP_W'(LOOP_SLOTS))
+  `SY_ASSERT(slot_from_two, cur_slot == (slot_zero ? SP_W'(0) : slot_q))
   `SY_ASSERT(at_most_two_pending, pend_count_q[0] != 2'd3 && pend_count_q[1] != 2'd3)
   `SY_ASSERT(move_window, emit_i && move_i |-> !move_flight_q[seq_i[MOVE_AW-1:0]])
   `SY_ASSERT_NEVER(decision_while_held, emit_i && stall_o)

@@ -180,44 +180,76 @@ module sy_fetch_pa
   logic [            1:0]           eff_left;
 
   // LOOP BUFFER
-  logic                             lb_valid;
   op_t  [    ISSUE_W-1:0]           lb_ops;
   logic [      CNT_W-1:0]           lb_count;
   logic                             lb_long;
-  logic [      TAG_W-1:0]           lb_tag;
   logic [LOOP_SLOT_W-1:0]           peek_slot;
   logic                             peek_valid;
   logic [      TAG_W-1:0]           peek_tag;
   logic                             lb_hit;
   logic                             inval;
+  logic                             slot_zero;
+  logic [       SP_W-1:0]           slot_reg;
+  logic                             rest_valid;
+  op_t  [    ISSUE_W-1:0]           rest_ops;
+  logic [      CNT_W-1:0]           rest_count;
+  logic                             rest_long;
+  logic [      TAG_W-1:0]           rest_tag;
+  logic                             rest_peek_valid;
+  logic [      TAG_W-1:0]           rest_peek_tag;
+  logic                             first_valid;
+  op_t  [    ISSUE_W-1:0]           first_ops;
+  logic [      CNT_W-1:0]           first_count;
+  logic                             first_long;
+  logic [      TAG_W-1:0]           first_tag;
+  logic                             first_peek_valid;
+  logic [      TAG_W-1:0]           first_peek_tag;
+  logic                             first_hit;
+  logic                             rest_hit;
 
-  assign peek_slot = cur_slot[LOOP_SLOT_W-1:0] + LOOP_SLOT_W'(1);
+  assign peek_slot = slot_reg[LOOP_SLOT_W-1:0] + LOOP_SLOT_W'(1);
 
   sy_loop_buffer #(
       .ISSUE_W(ISSUE_W),
       .TAG_W  (TAG_W)
   ) u_loop_buffer (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .inval_i      (inval),
-      .write_i      (capture_q),
-      .write_slot_i (capture_slot_q),
-      .write_ops_i  (capture_ops_q),
-      .write_count_i(capture_count_q),
-      .write_long_i (capture_long_q),
-      .write_tag_i  (capture_tag_q),
-      .read_slot_i  (cur_slot[LOOP_SLOT_W-1:0]),
-      .read_valid_o (lb_valid),
-      .read_ops_o   (lb_ops),
-      .read_count_o (lb_count),
-      .read_long_o  (lb_long),
-      .read_tag_o   (lb_tag),
-      .peek_slot_i  (peek_slot),
-      .peek_valid_o (peek_valid),
-      .peek_tag_o   (peek_tag)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .inval_i           (inval),
+      .write_i           (capture_q),
+      .write_slot_i      (capture_slot_q),
+      .write_ops_i       (capture_ops_q),
+      .write_count_i     (capture_count_q),
+      .write_long_i      (capture_long_q),
+      .write_tag_i       (capture_tag_q),
+      .read_slot_i       (slot_reg[LOOP_SLOT_W-1:0]),
+      .read_valid_o      (rest_valid),
+      .read_ops_o        (rest_ops),
+      .read_count_o      (rest_count),
+      .read_long_o       (rest_long),
+      .read_tag_o        (rest_tag),
+      .peek_slot_i       (peek_slot),
+      .peek_valid_o      (rest_peek_valid),
+      .peek_tag_o        (rest_peek_tag),
+      .first_valid_o     (first_valid),
+      .first_ops_o       (first_ops),
+      .first_count_o     (first_count),
+      .first_long_o      (first_long),
+      .first_tag_o       (first_tag),
+      .first_peek_valid_o(first_peek_valid),
+      .first_peek_tag_o  (first_peek_tag)
   );
 
-  assign lb_hit = in_region && slot_free && lb_valid && lb_tag == pc_q[2+:TAG_W];
+  // Slot 0 and the capture pointer are both read and matched against the pc,
+  // and the start compares only pick the result.
+  assign first_hit = first_valid && first_tag == pc_q[2+:TAG_W];
+  assign rest_hit = !slot_reg[SP_W-1] && rest_valid && rest_tag == pc_q[2+:TAG_W];
+  assign lb_hit = in_region && (slot_zero ? first_hit : rest_hit);
+  assign lb_ops = slot_zero ? first_ops : rest_ops;
+  assign lb_count = slot_zero ? first_count : rest_count;
+  assign lb_long = slot_zero ? first_long : rest_long;
+  assign peek_valid = slot_zero ? first_peek_valid : rest_peek_valid;
+  assign peek_tag = slot_zero ? first_peek_tag : rest_peek_tag;
 
   // PACKET SOURCE
   op_t  [ISSUE_W-1:0] src_ops;
@@ -287,7 +319,7 @@ module sy_fetch_pa
   end
 
   assign setup_start = pc_q + {{(XLEN - 7) {1'b0}}, setup_offset, 2'b00};
-  assign setup_last  = pc_q + {{(XLEN - 11) {1'b0}}, setup_span, 2'b00};
+  assign setup_last = pc_q + {{(XLEN - 11) {1'b0}}, setup_span, 2'b00};
 
   assign move_creg = ctl_op.body[CREG_AW-1:0];
   assign is_loop_move = has_ctl && ctl_op.major == MJ_MVC && ctl_op.body[18] &&
@@ -315,44 +347,46 @@ module sy_fetch_pa
       .ISSUE_W   (ISSUE_W),
       .ITCM_BYTES(ITCM_BYTES)
   ) u_loop (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .pc_i          (pc_q),
-      .seq_i         (seq_q),
-      .emit_i        (emit),
-      .branch_lands_i(eff_left == 2'd1),
-      .setup_i       (is_setup),
-      .setup_n_i     (setup_n),
-      .setup_imm_i   (setup_imm),
-      .setup_start_i (setup_start),
-      .setup_last_i  (setup_last),
-      .setup_count_i (setup_count),
-      .move_i        (is_loop_move),
-      .move_n_i      (move_n),
-      .jump_i        (jump_q),
-      .jump_dest_i   (branch_dest),
-      .count_write_o (count_write),
-      .count_o       (count_dec),
-      .back_o        (back),
-      .back_pc_o     (back_pc),
-      .end_o         (end_packet),
-      .stall_o       (loop_stall),
-      .jump_in_body_o(jump_in_body),
-      .slot_o        (cur_slot),
-      .in_region_o   (in_region),
-      .slot_free_o   (slot_free),
-      .dma_write_i   (lb_inval_i),
-      .inval_o       (inval),
-      .follow_ok_o   (follow_ok_o),
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .pc_i           (pc_q),
+      .seq_i          (seq_q),
+      .emit_i         (emit),
+      .branch_lands_i (eff_left == 2'd1),
+      .setup_i        (is_setup),
+      .setup_n_i      (setup_n),
+      .setup_imm_i    (setup_imm),
+      .setup_start_i  (setup_start),
+      .setup_last_i   (setup_last),
+      .setup_count_i  (setup_count),
+      .move_i         (is_loop_move),
+      .move_n_i       (move_n),
+      .jump_i         (jump_q),
+      .jump_dest_i    (branch_dest),
+      .count_write_o  (count_write),
+      .count_o        (count_dec),
+      .back_o         (back),
+      .back_pc_o      (back_pc),
+      .end_o          (end_packet),
+      .stall_o        (loop_stall),
+      .jump_in_body_o (jump_in_body),
+      .slot_o         (cur_slot),
+      .slot_zero_o    (slot_zero),
+      .slot_q_o       (slot_reg),
+      .in_region_o    (in_region),
+      .slot_free_o    (slot_free),
+      .dma_write_i    (lb_inval_i),
+      .inval_o        (inval),
+      .follow_ok_o    (follow_ok_o),
       .follow_ret_ok_o(follow_ret_ok_o),
-      .follow_end_o  (follow_end_o),
-      .follow_start_o(follow_start_o),
-      .commit_i      (commit_i),
-      .loop_state_i  (loop_state_i),
-      .flush_i       (redirect_i.valid),
-      .flush_vec_i   (redirect_i.vec),
-      .resume_pc_i   (resume_pc),
-      .restart_seq_i (seq_base)
+      .follow_end_o   (follow_end_o),
+      .follow_start_o (follow_start_o),
+      .commit_i       (commit_i),
+      .loop_state_i   (loop_state_i),
+      .flush_i        (redirect_i.valid),
+      .flush_vec_i    (redirect_i.vec),
+      .resume_pc_i    (resume_pc),
+      .restart_seq_i  (seq_base)
   );
 
   // BRANCH REDIRECT

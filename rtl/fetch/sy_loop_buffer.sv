@@ -28,7 +28,15 @@ module sy_loop_buffer
     // tag read of a second slot
     input logic [LOOP_SLOT_W-1:0] peek_slot_i,
     output logic peek_valid_o,
-    output logic [TAG_W-1:0] peek_tag_o
+    output logic [TAG_W-1:0] peek_tag_o,
+    // fixed reads of slots 0 and 1, where a fresh region starts
+    output logic first_valid_o,
+    output op_t [ISSUE_W-1:0] first_ops_o,
+    output logic [CNT_W-1:0] first_count_o,
+    output logic first_long_o,
+    output logic [TAG_W-1:0] first_tag_o,
+    output logic first_peek_valid_o,
+    output logic [TAG_W-1:0] first_peek_tag_o
 );
 
   typedef struct packed {
@@ -94,6 +102,34 @@ module sy_loop_buffer
     end else begin
       peek_valid_o = valid_q[peek_slot_i];
       peek_tag_o   = entry_q[peek_slot_i].tag;
+    end
+  end
+
+  // FIRST SLOTS
+  entry_t first_entry;
+
+  always_comb begin
+    if (write_i && write_slot_i == '0) begin
+      first_entry   = write_entry;
+      first_valid_o = 1'b1;
+    end else begin
+      first_entry   = entry_q[0];
+      first_valid_o = valid_q[0];
+    end
+  end
+
+  assign first_ops_o   = first_entry.ops;
+  assign first_count_o = first_entry.count;
+  assign first_long_o  = first_entry.long_chain;
+  assign first_tag_o   = first_entry.tag;
+
+  always_comb begin
+    if (write_i && write_slot_i == LOOP_SLOT_W'(1)) begin
+      first_peek_valid_o = 1'b1;
+      first_peek_tag_o   = write_tag_i;
+    end else begin
+      first_peek_valid_o = valid_q[1];
+      first_peek_tag_o   = entry_q[1].tag;
     end
   end
 
