@@ -27,7 +27,7 @@ that covers it, or says that none exists yet.
      - The DMA streams narrow writes to the bank that the branch packet and two delay packets load from, so each scalar access waits 3 cycles and entry reaches 18 to 21 cycles. A 128-bit DMA beat into a 256-bit ITCM line was itself a read-modify-write.
      - high
      - The ITCM is built from 128-bit columns, the small build's DMA writes per-bank words, a scalar bank wait is bounded at 3 cycles, and the handler's first line is fetched into a side buffer at prioritization.
-     - ``irq_latency`` (narrow DMA writes into the bank of the delay packets' loads); the bounds are asserted in every test and stressed by ``dv/unit/dtcm``; the SymbiYosys proofs are not yet written
+     - ``irq_latency`` (narrow DMA writes into the bank of the delay packets' loads); both bounds are asserted in every test, stressed by ``dv/unit/dtcm`` and proved by induction with ``make formal`` at two and four banks, under full and under any core load
    * - 3
      - ``nmi_i`` stays high past entry, so the NMI is taken again, NRP is overwritten and the handler livelocks. An NMI inside an irq handler copies GIE=0 over the saved enable, so the program resumes with interrupts off.
      - high
@@ -42,7 +42,7 @@ that covers it, or says that none exists yet.
      - A one-packet body at the minimum setup distance bubbles because the buffer was read in F0 and the setup committed after the first body packets passed capture. The first back-edge after a return refetched. After a DMA overlay with the same loop addresses the buffer replayed old code.
      - high
      - Setups are pre-decoded in PA, the buffer is read in PA with pass-through, F0 follows the back-edge when the buffer lacks the body, and DMA writes to the ITCM invalidate the buffer.
-     - ``backedge_timing`` (one-packet and nested bodies at the minimum setup distance, after a return from a handler that used loops, after an ITCM overlay); ``loop_return_edges``, in which one back-edge after a return into a nested loop still takes 2 cycles on the large and mid-span builds (listed as a known issue)
+     - ``backedge_timing`` (one-packet and nested bodies at the minimum setup distance, after a return from a handler that used loops, after an ITCM overlay), ``loop_return_edges``, ``loop_return_nested`` and ``loop_return_exc`` (returns from interrupts, nested interrupts and exceptions into the last passes of nested loops, every back-edge timed)
    * - 6
      - A packet with an AXI store and a vector op waits for a full queue, the store goes out, an irq pre-empts the packet and it re-executes after return, so the peripheral sees two writes.
      - medium
