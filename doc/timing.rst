@@ -8,9 +8,12 @@ slow corner (WC) and at the fast corner (BC: FF, 0.77 V, 25 C). The fakeram
 macros have a single library, so the same macro timing is used at both
 corners.
 
-Every figure in this note was measured on the RTL of commit ``d20d0db`` with
-the flow of commit ``031e541``, by the make target that each table names. The
-RTL merged after ``d20d0db`` has not been synthesized or laid out here.
+The synthesis figures were measured on the RTL of commit ``ce7065b`` by
+``make synth``, with the flow of the same commit. The layout, equivalence and
+netlist-check figures were measured on the RTL of commit ``d20d0db`` with the
+flow of commit ``031e541``, by the make target that each table names. The RTL
+after ``d20d0db`` has not been laid out or checked for equivalence, and its
+netlist has not been simulated.
 
 Constraints
 -----------
@@ -43,6 +46,8 @@ Synthesis
 large build unit by unit, each unit as top with the large parameters that it
 declares. The reports of each run are written to
 ``build/synth/<build>/<unit>/`` and the summary to ``build/synth/summary.txt``.
+The figures below are from one call of ``make synth`` on the RTL of commit
+``ce7065b``, with the flow of the same commit. All 19 runs completed.
 
 Two slacks are given for every run:
 
@@ -52,7 +57,7 @@ Two slacks are given for every run:
   and port buffers. Synthesis trades all time beyond it for area, so a met run
   shows a few ps here.
 
-.. list-table:: Whole builds, ``make synth`` (runs of ``build/synth/small/sy_dsp`` and ``build/synth/large/sy_dsp``)
+.. list-table:: Whole builds, ``make synth`` on ``ce7065b`` (runs of ``build/synth/small/sy_dsp`` and ``build/synth/large/sy_dsp``)
    :header-rows: 1
 
    * - Build
@@ -62,40 +67,45 @@ Two slacks are given for every run:
      - Area (um2)
      - Slack (ps)
      - Estimate (ps)
-     - Run time
+     - CPU time
+     - Peak memory
    * - small
-     - 166,335
-     - 23,597
+     - 163,095
+     - 24,403
      - 16
-     - 60,568
-     - -405.3
-     - 25.5
-     - 1 min 32 s (4 threads)
+     - 60,565
+     - -382.9
+     - 32.0
+     - 1 min 44 s
+     - 1.1 GB
    * - large
-     - 1,271,502
-     - 93,330
+     - 1,190,367
+     - 96,203
      - 80
-     - 269,224
-     - -498.8
-     - -13.6
-     - 50 min 42 s (2 threads, 12 min of CPU)
+     - 262,438
+     - -717.7
+     - 54.7
+     - 8 min 54 s
+     - 3.7 GB
 
-The large build whole completed in 3.7 GB. The run times were taken on a shared
-machine with a load average far above its eight cores, so they give the wall
-time of that day and not that of the tool.
+Both whole builds meet by the layout estimate, the small build with 32.0 ps
+and the large build with 54.7 ps. The worst estimate path of the small build
+runs from the scalar write winner ``u_scalar_rf.win_q[77]`` to the fetch line
+register ``u_fetch.fetch_line_q[2]``, and that of the large build from
+``u_scalar_rf.win_q[54]`` to the scalar write data ``u_scalar_rf.data_q[191]``.
+On ``d20d0db`` the large build missed the estimate by 13.6 ps.
 
-Both whole builds have the same worst path by the ideal clock, from the fetch
-buffer head pointer (``u_fetch.fb_head_q``) through the fetch buffer select.
-In the large build it ends at the ITCM macro address pins (-498.8 ps), and in
-the small build at the loop-control snapshot ``u_fetch.u_pa.u_loop.saved_q``
-(-405.3 ps). By the layout estimate, the small build meets with 25.5 ps and the
-large build misses by 13.6 ps, on the path from ``u_fetch.u_pa.pc_q[3]`` to
-``u_fetch.u_pa.target_in_body_q``.
+By the ideal clock both whole builds miss. In the large build the worst path
+starts at the loop slot register ``u_fetch.u_pa.u_loop.slot_q[2]`` and ends
+at the address pins of the ITCM macros (-717.7 ps). In the small build it
+starts at the fetch buffer head pointer ``u_fetch.fb_head_q[1]`` and ends at
+the DMA slave write address ``u_dma_slave.wr_ax_q[13]`` (-382.9 ps). The
+failing stages are read under Failing paths below.
 
-All 19 runs of ``make synth`` completed. They took 27 minutes of CPU in all,
-12 of them for the large build whole.
+The 19 runs took 20 minutes of CPU in all, 9 of them for the large build
+whole. Wall times were not recorded for this note.
 
-.. list-table:: Large build unit by unit, ``make synth``
+.. list-table:: Large build unit by unit, ``make synth`` on ``ce7065b``
    :header-rows: 1
 
    * - Unit
@@ -106,25 +116,25 @@ All 19 runs of ``make synth`` completed. They took 27 minutes of CPU in all,
      - Cells
      - Macros
    * - ``sy_fetch``
-     - ``u_pa.pc_q[27]``
-     - ``u_pa.target_in_body_q``
-     - -490.7
-     - -260.6
-     - 61,146
+     - ``commit_i[135]``
+     - ``u_pa.u_loop.middle_q[116]``
+     - -219.4
+     - -225.9
+     - 60,467
      - 16
    * - ``sy_dispatch``
-     - ``vec_pkt_i[185]``
-     - ``ex_pkt_q[86]``
-     - -38.4
-     - 13.6
-     - 14,083
+     - ``pkt_i[311]``
+     - ``ex_pkt_q[1205]``
+     - -32.4
+     - 31.3
+     - 14,691
      - 0
    * - ``sy_scalar_rf``
-     - ``wr_i[106]``
-     - ``keep_q[9]``
-     - 1038.4
-     - 989.2
-     - 6,136
+     - ``rd_sel_i[1]``
+     - ``rd_data_o[13]``
+     - 233.2
+     - 8.0
+     - 16,250
      - 0
    * - ``sy_pred_rf``
      - ``wr_i[24]``
@@ -134,39 +144,39 @@ All 19 runs of ``make synth`` completed. They took 27 minutes of CPU in all,
      - 49
      - 0
    * - ``sy_salu``
-     - ``op_i[42]``
-     - ``res_o[28]``
-     - -153.1
-     - -201.6
-     - 3,018
+     - ``op_i[57]``
+     - ``res_o[27]``
+     - 41.2
+     - 4.7
+     - 1,618
      - 0
    * - ``sy_branch``
-     - ``op_i[159]``
-     - ``pred_wr_o[20]``
-     - 396.5
-     - 254.1
-     - 1,439
+     - ``op_i[17]``
+     - ``commit_o[69]``
+     - 369.0
+     - 269.0
+     - 1,489
      - 0
    * - ``sy_sls``
-     - ``op_i[48]``
-     - ``u_axi_master.w_q[5]``
-     - 124.1
-     - 5.2
-     - 2,740
+     - ``op_i[4]``
+     - ``eaddr_o[31]``
+     - 113.8
+     - 9.7
+     - 1,598
      - 0
    * - ``sy_vcap``
-     - ``valu_i[38]``
-     - ``entry_o[387]``
-     - 71.8
-     - 3.5
-     - 3,043
+     - ``vmac_i[6]``
+     - ``entry_o[290]``
+     - 60.6
+     - 2.0
+     - 1,063
      - 0
    * - ``sy_ctrl``
      - ``cycle_q[0]``
      - ``cycle_q[63]``
-     - 94.7
-     - 2.4
-     - 2,711
+     - 41.4
+     - 26.3
+     - 2,740
      - 0
    * - ``sy_vq``
      - ``rd_ptr_q[2]``
@@ -176,18 +186,18 @@ All 19 runs of ``make synth`` completed. They took 27 minutes of CPU in all,
      - 24,020
      - 0
    * - ``sy_vissue``
-     - ``u_vmac.v1_y1_q[257]``
-     - ``u_vmac.v2_product1_q[543]``
-     - -218.4
-     - -80.7
-     - 613,797
+     - ``u_vmac.v1_x0_q[880]``
+     - ``u_vmac.v2_high0_q[1298]``
+     - -126.5
+     - 42.1
+     - 556,953
      - 0
    * - ``sy_valu``
-     - ``a_i[513]``
-     - ``result_o[542]``
-     - -172.4
-     - -136.0
-     - 95,147
+     - ``ctrl_i[22]``
+     - ``result_o[869]``
+     - 52.7
+     - 27.2
+     - 40,418
      - 0
    * - ``sy_vperm``
      - ``body_i[5]``
@@ -197,18 +207,18 @@ All 19 runs of ``make synth`` completed. They took 27 minutes of CPU in all,
      - 100,052
      - 0
    * - ``sy_vmac``
-     - ``v1_y1_q[321]``
-     - ``v2_product1_q[670]``
-     - -116.1
-     - 28.8
-     - 230,687
+     - ``v2_low0_q[1150]``
+     - ``v3_partial_q[1549]``
+     - 123.6
+     - 22.7
+     - 249,454
      - 0
    * - ``sy_vlsu``
-     - ``op_i[193]``
-     - ``eng_addr_q[107][16]``
-     - -371.8
-     - 60.3
-     - 501,018
+     - ``op_i[3]``
+     - ``eng_addr_q[105][17]``
+     - -127.0
+     - 18.7
+     - 490,949
      - 0
    * - ``sy_dtcm``
      - ``dma_rd_req_i[11]``
@@ -225,6 +235,10 @@ All 19 runs of ``make synth`` completed. They took 27 minutes of CPU in all,
      - 5,882
      - 0
 
+Every unit meets by the layout estimate except ``sy_fetch``. ``sy_dispatch``,
+``sy_vissue`` and ``sy_vlsu`` miss by the ideal clock only, and the other
+thirteen units meet both figures.
+
 The large ITCM takes sixteen ``fakeram_256x128`` and the large DTCM 64 of them
 (16 banks of 1,024 rows by 128 bits).
 
@@ -235,6 +249,8 @@ core.
 
 Layout
 ------
+
+The figures of this section were measured on the RTL of ``d20d0db``.
 
 ``make pnr`` synthesizes each block and runs the router under the stock
 OpenROAD-flow-scripts flow from ``syn/config.mk`` and ``syn/sy_dsp.sdc``, from
@@ -538,9 +554,61 @@ slow corner, no DRC violation and no unrouted net.
      - 0
      - pass
 
-Three blocks miss. ``sy_salu`` and ``sy_fetch_pa`` miss by their
-port-to-port paths at the slow corner. Both are listed under the failing paths below.
-Each was laid out once with the flow of this note and is left to the RTL.
+Three blocks miss, and each was laid out once with the flow of ``031e541`` and
+is left to the RTL. ``sy_salu`` and ``sy_fetch_pa`` miss by their port-to-port
+paths at the slow corner.
+
+.. list-table:: Failing paths of the routed blocks, ``make pnr`` on ``d20d0db``
+   :header-rows: 1
+
+   * - Block
+     - Start
+     - End
+     - Corner
+     - Slack (ps)
+   * - large ``sy_salu``
+     - ``op_i[36]``
+     - ``res_o[33]``
+     - WC setup
+     - -159.7
+   * - ``sy_fetch_pa`` with four slots
+     - ``fb_head_i[2]``
+     - ``dly_ok_o``
+     - WC setup
+     - -148.5
+   * - large ``sy_dtcm``
+     - not traced
+     - ``trc_mem_data_o[1033]``
+     - WC setup
+     - -191.5
+   * - large ``sy_dtcm``
+     - not traced
+     - ``g_bank[0].u_bank.merge_data_q[101]``
+     - WC hold
+     - -715.6
+   * - large ``sy_dtcm``
+     - ``rst_ni``
+     - ``g_bank[7].u_bank.merge_q`` (removal)
+     - WC hold
+     - -191.1
+   * - large ``sy_dtcm``
+     - not traced
+     - ``g_bank[0].u_bank.merge_data_q[101]``
+     - BC hold
+     - -416.7
+
+``sy_salu`` holds no registers. Alone it is timed from port to port between
+the two 30% budgets, which leaves 941 ps, and the 32-bit adder and shifter
+paths took longer than that at the slow corner. In the core the SALU sits
+between the EX1 operand registers and the scalar write registers with the
+whole period. The ``sy_salu`` of ``ce7065b`` meets both synthesis figures but
+has not been laid out.
+
+``sy_fetch_pa``, laid out with four slots, misses by 148.5 ps at the slow
+corner on the path from the input ``fb_head_i[2]`` to the output ``dly_ok_o``.
+This is the fetch buffer head select, here timed from port to port. The
+block missed by the synthesis estimate of ``d20d0db`` as well (-265.9 ps, from
+``fb_tag_i[45]`` to ``dly_ok_o``).
 
 ``sy_dtcm`` misses too, by -191.5 ps of setup and -715.6 ps of hold at the
 slow corner and -416.7 ps of hold at the fast one. After its clock tree step
@@ -624,6 +692,8 @@ large block 6 minutes or less.
 
 Equivalence
 -----------
+
+The figures of this section were measured on the RTL of ``d20d0db``.
 
 ``make equiv`` proves each routed netlist equal to a reference written from the
 RTL of its block, with the parameters of its layout. Registers are
@@ -714,10 +784,10 @@ ASAP7 cell models and the simulation models of the RAM macros (``rtl/sim/``).
   release that ``halted_o``, ``exc_valid_o``, ``irq_ack_o`` and the valid and
   ready signals of both AXI ports are known.
 
-Both passed at ``make gates`` on the netlist of ``make synth`` described
-above. The ``fir`` test ran 28,257 cycles with the MAC slot busy in 98.4% of
-the kernel cycles and no error, and the reset check saw every control output
-known in every cycle checked. To show that the twin compares the ports, one
+Both passed at ``make gates`` on the small-build netlist of ``make synth`` on
+``d20d0db`` (166,335 cells). The ``fir`` test ran 28,257 cycles with the MAC
+slot busy in 98.4% of the kernel cycles and no error, and the reset check saw
+every control output known in every cycle checked. To show that the twin compares the ports, one
 inverter that drives ``m_axi_req_o[27]`` was replaced by a buffer in a copy of
 the netlist: the ``fir`` test then failed on the first cycle after
 reset with a port mismatch, although the test itself makes no access on the
@@ -729,155 +799,194 @@ Failing paths
 Every failing path below is left to the RTL. The clock was not relaxed and no
 exception was added for any of them.
 
-.. list-table:: Failing paths, ``make pnr`` (routed, extracted)
-   :header-rows: 1
+The failing endpoints of each run of ``make synth`` on ``ce7065b`` are read
+from its ``endpoints.rpt`` and grouped by the pipeline stage whose logic ends
+at them. F0 holds the fetch line registers and the ITCM request, with the macro
+pins. EX1 holds every register loaded at commit (vector queue, scalar and
+predicate writes, branch, load-store and control registers). DMA is not a
+pipeline stage and holds the DMA slave and the ITCM write merge. For each
+failing stage the table gives its worst endpoint, the start of that path, the
+slack by the ideal clock and the number of failing endpoints in the stage.
 
-   * - Block
-     - Start
-     - End
-     - Corner
-     - Slack (ps)
-   * - large ``sy_salu``
-     - ``op_i[36]``
-     - ``res_o[33]``
-     - WC setup
-     - -159.7
-   * - ``sy_fetch_pa`` with four slots
-     - ``fb_head_i[2]``
-     - ``dly_ok_o``
-     - WC setup
-     - -148.5
-   * - large ``sy_dtcm``
-     - not traced
-     - ``trc_mem_data_o[1033]``
-     - WC setup
-     - -191.5
-   * - large ``sy_dtcm``
-     - not traced
-     - ``g_bank[0].u_bank.merge_data_q[101]``
-     - WC hold
-     - -715.6
-   * - large ``sy_dtcm``
-     - ``rst_ni``
-     - ``g_bank[7].u_bank.merge_q`` (removal)
-     - WC hold
-     - -191.1
-   * - large ``sy_dtcm``
-     - not traced
-     - ``g_bank[0].u_bank.merge_data_q[101]``
-     - BC hold
-     - -416.7
-
-``sy_salu`` holds no registers. Alone it is timed from port to port between
-the two 30% budgets, which leaves 941 ps, and the 32-bit adder and shifter
-paths take longer than that at the slow corner. In the core the SALU sits
-between the EX1 operand registers and the scalar write registers with the
-whole period.
-
-``sy_fetch_pa``, laid out with four slots, misses by 148.5 ps at the slow
-corner on the path from the input ``fb_head_i[2]`` to the output ``dly_ok_o``.
-This is the fetch buffer head select that sets the worst paths of synthesis
-below, and here it is timed from port to port. The block misses by the
-synthesis estimate as well (-265.9 ps, from ``fb_tag_i[45]`` to
-``dly_ok_o``).
-
-.. list-table:: Negative estimate, ``make synth``
+.. list-table:: Failing stages by the ideal clock, ``make synth`` on ``ce7065b``
    :header-rows: 1
 
    * - Run
+     - Stage
+     - Worst endpoint
      - Start
-     - End
-     - Estimate (ps)
-   * - large ``sy_dsp``
-     - ``u_fetch.u_pa.pc_q[3]``
-     - ``u_fetch.u_pa.target_in_body_q``
-     - -13.6
-   * - large ``sy_fetch``
-     - ``fb_head_q``
-     - ``dly_ok_o``
-     - -260.6
-   * - large ``sy_fetch_pa``
-     - ``fb_head_i``
-     - ``dly_ok_o``
-     - -500.8
-   * - large ``sy_salu``
-     - ``op_i[35]``
-     - ``res_o[35]``
-     - -201.6
-
-The estimates of ``sy_fetch``, ``sy_fetch_pa`` and ``sy_salu`` end or start at
-ports, which are timed against the 30% budgets. By the ideal clock, 20,025 of the 104,679 endpoints of the large build whole
-and 11,030 of the 25,370 of the small build have a negative slack. The worst
-groups, by the start and end registers of their worst path:
-
-.. list-table:: Negative slack by the ideal clock, ``make synth``
-   :header-rows: 1
-
-   * - Run
-     - Start
-     - End
      - Slack (ps)
      - Failing endpoints
+   * - small ``sy_dsp``
+     - DMA
+     - ``u_dma_slave.wr_ax_q[13]``
+     - ``u_fetch.fb_head_q[1]``
+     - -382.9
+     - 228
+   * - small ``sy_dsp``
+     - F0
+     - ``u_fetch.fetch_line_q[10]``
+     - ``u_scalar_rf.data_q[39]``
+     - -358.8
+     - 111
+   * - small ``sy_dsp``
+     - PA
+     - ``u_fetch.u_pa.u_loop.middle_q[203]``
+     - ``u_fetch.fb_head_q[1]``
+     - -335.9
+     - 5,899
+   * - small ``sy_dsp``
+     - F1
+     - ``u_fetch.fb_data_q[132]``
+     - ``u_fetch.fb_head_q[1]``
+     - -294.2
+     - 1,120
+   * - small ``sy_dsp``
+     - EX1
+     - ``u_vq.valid_q[3]``
+     - ``u_fetch.fb_head_q[1]``
+     - -257.5
+     - 990
+   * - small ``sy_dsp``
+     - DC
+     - ``u_dispatch.ex_pkt_q[860]``
+     - ``u_fetch.fb_head_q[1]``
+     - -168.6
+     - 550
+   * - small ``sy_dsp``
+     - V1
+     - ``u_vissue.vreg_q[0][127]``
+     - ``u_vissue.v1_alu_ctrl_q[24]``
+     - -141.2
+     - 117
+   * - small ``sy_dsp``
+     - V3
+     - ``u_vissue.u_vmac.v3_acc_q[321]``
+     - ``u_vissue.u_vmac.v3_partial_q[198]``
+     - -74.8
+     - 196
    * - large ``sy_dsp``
-     - ``u_fetch.fb_head_q``
-     - ITCM macro address pins
-     - -498.8
-     - 120
+     - F0
+     - ITCM macro ``addr_in[7]`` (bank 0, column 0)
+     - ``u_fetch.u_pa.u_loop.slot_q[2]``
+     - -717.7
+     - 200
    * - large ``sy_dsp``
-     - ``u_scalar_rf.data_q``
-     - ITCM macro address pins
-     - -493.4
-     - 40
+     - PA
+     - ``u_fetch.u_pa.u_loop.middle_q[0]``
+     - ``u_fetch.u_pa.u_loop.slot_q[2]``
+     - -654.2
+     - 10,916
    * - large ``sy_dsp``
-     - ``u_fetch.fb_head_q``
-     - ``u_fetch.u_pa.u_loop.saved_q``
-     - -443.2
-     - 210
+     - F1
+     - ``u_fetch.fb_data_q[1506]``
+     - ``u_fetch.u_pa.u_loop.slot_q[2]``
+     - -603.7
+     - 2,148
    * - large ``sy_dsp``
-     - ``u_fetch.u_pa.pc_q``
-     - ``u_fetch.u_pa.target_in_body_q``
-     - -433.2
+     - DC
+     - ``u_dispatch.ex_pkt_q[150]``
+     - ``u_fetch.u_pa.u_loop.slot_q[2]``
+     - -591.2
+     - 1,116
+   * - large ``sy_dsp``
+     - EX1
+     - ``u_vq.valid_q[7]``
+     - ``u_fetch.u_pa.u_loop.slot_q[2]``
+     - -578.9
+     - 4,310
+   * - large ``sy_dsp``
+     - DMA
+     - ``u_dma_slave.wb_data_q[47]``
+     - ``u_fetch.u_pa.u_loop.slot_q[2]``
+     - -513.6
+     - 521
+   * - large ``sy_dsp``
+     - VR
+     - ``u_vlsu.eng_addr_q[29][16]``
+     - ``u_vq.rd_ptr_q[3]``
+     - -291.9
+     - 608
+   * - large ``sy_dsp``
+     - V3
+     - ``u_vissue.u_vmac.acc_q[1][424]``
+     - ``u_vissue.u_vmac.v3_partial_q[264]``
+     - -141.1
+     - 1,508
+   * - large ``sy_fetch``
+     - PA
+     - ``u_pa.u_loop.middle_q[116]``
+     - ``commit_i[135]``
+     - -219.4
+     - 816
+   * - large ``sy_fetch``
+     - F0
+     - ``fetch_line_q[4]``
+     - ``redirect_i[35]``
+     - -134.3
+     - 12
+   * - large ``sy_fetch``
+     - PA (output)
+     - ``dly_ok_o``
+     - ``u_pa.pc_q[20]``
+     - -126.6
      - 1
-   * - large ``sy_dsp``
-     - ``u_fetch.fb_head_q``
-     - ``u_vq.entry_q``
-     - -387.8
-     - 3,296
-   * - large ``sy_dsp``
-     - ``u_vq.rd_ptr_q``
-     - ``u_vlsu.eng_addr_q``
-     - -376.7
-     - 904
-   * - large ``sy_dsp``
-     - ``u_vlsu.eng_addr_q``
-     - ``u_vlsu.eng_last_q``
-     - -321.5
+   * - large ``sy_dispatch``
+     - DC
+     - ``ex_pkt_q[1205]``
+     - ``pkt_i[311]``
+     - -32.4
      - 1
-   * - large ``sy_dsp``
-     - ``u_fetch.fb_head_q``
-     - ``u_fetch.u_pa.u_loop_buffer.entry_q``
-     - -270.8
-     - 8,543
-   * - small ``sy_dsp``
-     - ``u_fetch.fb_head_q``
-     - ``u_fetch.u_pa.u_loop.saved_q``
-     - -405.3
-     - 210
-   * - small ``sy_dsp``
-     - ``u_fetch.fb_head_q``
-     - ``u_dma_slave.rd_ax_q``
-     - -390.1
-     - 35
-   * - small ``sy_dsp``
-     - ``u_fetch.fb_head_q``
-     - ``u_fetch.u_pa.queue_q``
-     - -344.5
-     - 744
+   * - large ``sy_vissue``
+     - V2
+     - ``u_vmac.v2_high0_q[1298]``
+     - ``u_vmac.v1_x0_q[880]``
+     - -126.5
+     - 10
+   * - large ``sy_vlsu``
+     - VR
+     - ``eng_addr_q[105][17]``
+     - ``op_i[3]``
+     - -127.0
+     - 202
+   * - large ``sy_vlsu``
+     - V1
+     - ``eng_sel_q[11]``
+     - ``eng_addr_q[5][4]``
+     - -68.8
+     - 25
 
-Almost every failing endpoint starts at the fetch buffer head pointer, whose
-select fans out across the fetch buffer and into the packet assembly, the
-loop control, the vector queue and the DMA slave. The ideal-clock figure reads
-the unbuffered fan-out, and by the layout estimate the small build meets.
+In all, 9,211 of the 26,176 endpoints of the small build and 21,327 of the
+107,552 of the large build fail by the ideal clock. Of these, 8,827 in the
+small build start at the fetch buffer head pointer ``u_fetch.fb_head_q`` and
+19,210 in the large build at the loop slot register
+``u_fetch.u_pa.u_loop.slot_q``, and their paths fan out across the fetch
+buffer, packet assembly, dispatch, the EX1 registers and the DMA slave. On the
+worst large path one inverter behind ``slot_q[2]`` drives 30 pins with a
+402 ps slew. Both whole builds meet by the layout estimate (32.0 ps small,
+54.7 ps large), so these failures come from fan-out that the estimate buffers
+and not from logic depth.
+
+The same holds for ``sy_dispatch``, ``sy_vissue`` and ``sy_vlsu``, whose
+estimates are 31.3, 42.1 and 18.7 ps. The estimate path of ``sy_dispatch``
+goes through two gates that drive 31 and 17 pins.
+
+``sy_fetch`` misses by the estimate as well, so its failures are logic depth.
+Its worst estimate path runs from ``u_pa.pc_q[4]`` to the output ``dly_ok_o``
+(-225.9 ps), which is timed against the 706 ps output budget. The worst
+register path runs from ``u_pa.pc_q[4]`` to the loop register
+``u_pa.u_loop.loop_q[58]`` (-23.8 ps). The whole large build, which contains
+the same unit, meets by the estimate.
+
+The RTL changed in several places between ``d20d0db`` and ``ce7065b``. EX1
+reads the scalar registers through one-hot selects decoded in DC, and dispatch
+adds the packet address once per source after the class crossbar. The VALU is
+one partitioned 32-bit word slice for every element type, which took the large
+``sy_valu`` from 95,147 to 40,418 cells. The MAC splits each product at the
+middle byte of the multiplier between V1 and V2, and the VLSU forms the strided
+address sets per slot. In fetch, a BR target reaches F0 from a register one
+cycle after its commit, and F0 selects the next line with the commit decision
+in the last mux level.
 
 What was not run
 ----------------
@@ -888,9 +997,12 @@ What was not run
   timed ``rst_ni`` at the top, and was stopped. The clock tree step and every
   step after it were run again with the hook of this note, by the flow's own
   make call with the variables of ``make pnr``.
-- ``make pnr``, ``make equiv`` and ``make synth`` were not run as single make
-  calls. Each block was run through its own make target of the same rule,
-  one to three at a time, and the summaries were written by the same scripts.
+- ``make pnr`` and ``make equiv`` were not run as single make calls. Each
+  block was run through its own make target of the same rule, one to three at
+  a time, and the summaries were written by the same scripts. ``make synth``
+  on ``ce7065b`` ran as one call.
+- The RTL after ``d20d0db``, ``ce7065b`` included, has not been laid out or
+  checked for equivalence, and no netlist of it has been simulated.
 - The large ``sy_vlsu`` and the parts of ``sy_fetch`` and ``sy_vissue`` named
   above have no layout in the large build.
 - No layout was checked by a DRC deck beyond the router's own checks, and no
