@@ -1,6 +1,6 @@
 from dv.model import isa
 from dv.tests.common import EXC_ENTRY, Case, emit, expect_words, finish, line_bytes, nops, \
-    program, trace, vector_entry
+    program, retrying_handler, trace
 
 LOG = 0x3000
 COLLISION, MISALIGNED = 2, 3
@@ -9,21 +9,8 @@ COLLISION, MISALIGNED = 2, 3
 def build(params):
     prog = program(params)
 
-    # The handler logs ECAUSE, EBD, EBT and EPC, removes the cause (aligns r12
-    # and clears p3) and returns to the faulting packet with RETE, which
-    # re-arms the register branch.
-    vector_entry(prog, params, EXC_ENTRY, 'exception_handler')
-    here = prog.addr
-    prog.at(0x800)
-    prog.label('exception_handler')
-    for register in ('ecause', 'ebd', 'ebt', 'epc'):
-        emit(prog, isa.mvc_from(26, register))
-        emit(prog, isa.st(26, 18, 1, pi=True))
-    emit(prog, isa.andi(12, 12, -4))
-    emit(prog, isa.cmpi(3, 0, 0, 'ne'))
-    emit(prog, isa.rete())
-    nops(prog, 3)
-    prog.at(here)
+    # RETE from the handler re-arms the register branch.
+    retrying_handler(prog, params)
 
     emit(prog, isa.movk(18, LOG))
     cases = []

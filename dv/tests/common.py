@@ -95,6 +95,23 @@ def skipping_handler(prog, params, resume_reg=29):
     prog.at(here)
 
 
+def retrying_handler(prog, params, log_reg=18):
+    """Exception handler that logs ECAUSE, EBD, EBT and EPC through log_reg, clears the cause
+    (aligns r12 and clears p3) and returns to the faulting packet with RETE."""
+    vector_entry(prog, params, EXC_ENTRY, 'exception_handler')
+    here = prog.addr
+    prog.at(0x800)
+    prog.label('exception_handler')
+    for register in ('ecause', 'ebd', 'ebt', 'epc'):
+        emit(prog, isa.mvc_from(26, register))
+        emit(prog, isa.st(26, log_reg, 1, pi=True))
+    emit(prog, isa.andi(12, 12, -4))
+    emit(prog, isa.cmpi(3, 0, 0, 'ne'))
+    emit(prog, isa.rete())
+    nops(prog, 3)
+    prog.at(here)
+
+
 def expect_fault(prog, packet_ops, label, resume_reg=29):
     """Points resume_reg past a packet that must raise an exception, then emits it."""
     const_resume = isa.Ref(lambda address, labels: isa.movk(resume_reg, labels[label]),
