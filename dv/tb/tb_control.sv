@@ -67,6 +67,8 @@ module tb_control
   raise_t raises[$];
   halt_t halts[$];
   rewrite_t rewrites[$];
+  rewrite_t rewrite_jobs[$];
+  event rewrite_posted;
   logic [31:0] pair_end[MAX_PAIRS];
   logic [31:0] pair_start[MAX_PAIRS];
   int pairs = 0;
@@ -92,6 +94,7 @@ module tb_control
 
   // STATE
   longint unsigned cycle = 0;
+  realtime counted_at = 0;
   int unsigned errors = 0;
   logic [LINES-1:0] level;
   logic [LINES-1:0] level_seen;
@@ -302,10 +305,16 @@ module tb_control
     join_none
   endtask
 
+  // Rewrites wait in a queue for one process, so that no two run at once.
+  // Verilator keeps the locals of a task call site in one place, and two
+  // rewrites in flight shared their burst ids there.
   task automatic start_rewrite(input logic [31:0] addr, input int bytes);
-    fork
-      rewrite_itcm(addr, bytes);
-    join_none
+    rewrite_t job;
+    job       = '{default: 0};
+    job.addr  = addr;
+    job.bytes = bytes;
+    rewrite_jobs.push_back(job);
+    ->rewrite_posted;
   endtask
 
   // OBSERVER
@@ -316,6 +325,7 @@ module tb_control
       last_valid = 1'b0;
     end else begin
       cycle++;
+      counted_at = $realtime;
       observe_lines();
       if (ack_check) check_pulses();
       if (dut.trc_irq_valid || dut.trc_exc_valid) last_valid = 1'b0;
@@ -640,12 +650,23 @@ module tb_control
     itcm_busy      = 1'b1;
     itcm_busy_from = cycle;
     dma.write_bytes(ITCM_DMA_BASE + addr, image, 16, resp, aborted);
+    // End after the observer has counted and checked this edge, whatever
+    // order the simulator resumes the two in.
+    if (rst_ni) wait (counted_at == $realtime);
     itcm_busy_to = cycle;
     itcm_busy    = 1'b0;
     $display("tb control: ITCM rewrite of %0d bytes at %08h in cycles %0d to %0d", bytes, addr,
              itcm_busy_from, itcm_busy_to);
     if (aborted || resp != RESP_OKAY) fail($sformatf("ITCM rewrite got %s", resp.name()));
   endtask
+
+  initial begin
+    forever begin
+      while (rewrite_jobs.size() == 0) @(rewrite_posted);
+      rewrite_itcm(rewrite_jobs[0].addr, rewrite_jobs[0].bytes);
+      void'(rewrite_jobs.pop_front());
+    end
+  end
 
   initial begin
     logic [S_DATA_W-1:0] data[$];
