@@ -306,8 +306,8 @@ module tb_control
   endtask
 
   // Rewrites wait in a queue for one process, so that no two run at once.
-  // Verilator keeps the locals of a task call site in one place, and two
-  // rewrites in flight shared their burst ids there.
+  // Under Verilator the locals of a task call site live in one place, and
+  // two rewrites in flight shared their burst ids there.
   task automatic start_rewrite(input logic [31:0] addr, input int bytes);
     rewrite_t job;
     job       = '{default: 0};
