@@ -264,11 +264,21 @@ Every exclusion of a line, branch, file or cover point sits in
 Verilator gives the testbench a random initial state as well as the core in
 the random initial state tests, where the simulator randomizes only the core.
 
+Verilator inlines tasks and keeps the locals of each call site in one place,
+so two calls from one call site that are in flight at once share them. A
+testbench task with timing must not be called again from a call site while
+an earlier call from it still runs, which is why the ITCM rewrites go out one
+at a time from a single process.
+
 The cover points sit in ``dv/coverage/tb_cover.sv``, which is bound into the
-testbench only for coverage runs. They read the ports, the trace signals, the
-ITCM image and the request ports of the DTCM and the vector queue, and decode
-each committed packet from the image. The counts are read from the coverage
-data, because covergroup ``get_coverage()`` returns 0 under Verilator.
+testbench only for coverage runs. They read the ports, the trace signals and
+the request ports of the DTCM and the vector queue. Each committed packet is
+decoded from a copy of the ITCM that takes every write beat the DMA slave
+accepts, from the image load on, so a test that rewrites the ITCM is
+classified from the new words. The trace carries no packet words, so a line
+that the fetch buffer keeps across a rewrite is classified from the new words
+as well. The counts are read from the coverage data, because covergroup
+``get_coverage()`` returns 0 under Verilator.
 
 .. list-table::
    :header-rows: 1

@@ -1,4 +1,4 @@
-// Cover points of the test plan, sampled from the ports, the trace signals and the ITCM image.
+// Test plan cover points, sampled from the ports, the trace signals and the DMA writes to the ITCM.
 module tb_cover
   import sy_pkg::*;
   import sy_axi_pkg::*;
@@ -137,6 +137,99 @@ module tb_cover
     endcase
   endfunction
 
+  // ITCM AS WRITTEN BY THE DMA
+  // Packets are decoded from a copy of the ITCM that takes every write beat the
+  // DMA slave accepts, the image load included, so that tests that rewrite the
+  // ITCM are classified from the new words. A beat lands in the copy at the
+  // falling edge after its handshake, after the commits of that edge were
+  // sampled. A line that the fetch buffer keeps across a rewrite is still
+  // classified from the new words.
+  typedef struct {
+    logic [31:0]           addr;
+    logic [S_DATA_W-1:0]   data;
+    logic [S_DATA_W/8-1:0] strb;
+  } itcm_beat_t;
+
+  logic [S_DATA_W-1:0] itcm[ITCM_BYTES / BEAT_BYTES];
+  s_ax_t aw_open[$];
+  s_w_t w_open[$];
+  itcm_beat_t itcm_beats[$];
+  int unsigned w_beat;
+  logic image_checked;
+
+  initial begin
+    foreach (itcm[index]) itcm[index] = '0;
+    w_beat = 0;
+    image_checked = 1'b0;
+  end
+
+  function automatic logic [31:0] beat_address(input s_ax_t aw, input int unsigned beat);
+    logic [31:0] bytes;
+    logic [31:0] span;
+    logic [31:0] lower;
+    logic [31:0] next;
+    if (beat == 0 || aw.burst == BURST_FIXED) return aw.addr;
+    bytes = 32'd1 << aw.size;
+    next  = (aw.addr & ~(bytes - 1)) + bytes * beat;
+    if (aw.burst == BURST_WRAP) begin
+      span  = bytes * (32'(aw.len) + 1);
+      lower = aw.addr & ~(span - 1);
+      if (next >= lower + span) next -= span;
+    end
+    return next;
+  endfunction
+
+  // pair the W beats with their AW in order
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      aw_open.delete();
+      w_open.delete();
+      w_beat = 0;
+    end else begin
+      if (s_req_i.aw_valid && s_rsp_i.aw_ready) aw_open.push_back(s_req_i.aw);
+      if (s_req_i.w_valid && s_rsp_i.w_ready) w_open.push_back(s_req_i.w);
+      while (aw_open.size() != 0 && w_open.size() != 0) begin
+        itcm_beats.push_back('{addr: beat_address(aw_open[0], w_beat), data: w_open[0].data,
+                               strb: w_open[0].strb});
+        void'(w_open.pop_front());
+        if (w_beat == int'(aw_open[0].len)) begin
+          void'(aw_open.pop_front());
+          w_beat = 0;
+        end else begin
+          w_beat++;
+        end
+      end
+    end
+  end
+
+  always @(negedge clk_i) begin
+    while (itcm_beats.size() != 0) begin
+      itcm_beat_t beat;
+      beat = itcm_beats.pop_front();
+      for (int lane = 0; lane < BEAT_BYTES; lane++) begin
+        logic [31:0] offset;
+        offset = (beat.addr & ~(BEAT_BYTES - 1)) + lane - ITCM_DMA_BASE;
+        if (beat.strb[lane] && offset < ITCM_BYTES) begin
+          itcm[offset / BEAT_BYTES][8*(offset % BEAT_BYTES)+:8] = beat.data[8*lane+:8];
+        end
+      end
+    end
+  end
+
+  // The copy must hold the loaded image when the first packet commits.
+  always @(posedge clk_i) begin
+    if (rst_ni && !image_checked && tb_top.dut.trc_commit_valid) begin
+      image_checked = 1'b1;
+      foreach (itcm[index]) begin
+        if (itcm[index] !== tb_top.itcm_words[index]) begin
+          $error("cover points: ITCM copy word %0d is %h, image %h", index, itcm[index],
+                 tb_top.itcm_words[index]);
+          break;
+        end
+      end
+    end
+  end
+
   // SHADOW STATE
   // Registers and predicates follow the trace writes. A packet is sampled
   // before the writes of its own commit cycle are applied.
@@ -153,7 +246,7 @@ module tb_cover
   function automatic logic [31:0] op_at(input logic [31:0] addr);
     logic [31:0] offset;
     offset = addr % ITCM_BYTES;
-    return tb_top.itcm_words[offset / BEAT_BYTES][32*((offset % BEAT_BYTES) / 4)+:32];
+    return itcm[offset / BEAT_BYTES][32*((offset % BEAT_BYTES) / 4)+:32];
   endfunction
 
   function automatic logic passes(input logic [31:0] op);
