@@ -384,35 +384,34 @@ module sy_dispatch
   // registered, which keeps them off the path from the side buffer and stops
   // synthesis from sharing one adder between the two decoders behind the late
   // handler select.
-  typedef struct packed {
-    logic                 exc;
-    coll_t                coll;
-    logic [2:0][XLEN-1:0] sums;
-  } vec_held_t;
-
-  vec_held_t vec_held_d;
-  vec_held_t vec_held_q;
-  dec_pkt_t  vec_dec;
+  logic                 vec_exc_q;
+  coll_t                vec_coll_q;
+  logic [2:0][XLEN-1:0] vec_sums_q;
+  dec_pkt_t             vec_dec;
 
   assign src_exc[0]  = src_exc_now[0];
   assign src_coll[0] = src_coll_now[0];
 
-  always_comb begin
-    vec_held_d.exc  = src_exc_now[1];
-    vec_held_d.coll = src_coll_now[1];
-    vec_held_d.sums = {dec_pkt[1].ctl.target, dec_pkt[1].ctl.loop_start, dec_pkt[1].ctl.loop_end};
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vec_exc_q  <= 1'b0;
+      vec_coll_q <= '0;
+    end else begin
+      vec_exc_q  <= src_exc_now[1];
+      vec_coll_q <= src_coll_now[1];
+    end
   end
 
   always_ff @(posedge clk_i) begin
-    vec_held_q <= vec_held_d;
+    vec_sums_q <= {dec_pkt[1].ctl.target, dec_pkt[1].ctl.loop_start, dec_pkt[1].ctl.loop_end};
   end
 
-  assign src_exc[1]  = vec_held_q.exc;
-  assign src_coll[1] = vec_held_q.coll;
+  assign src_exc[1]  = vec_exc_q;
+  assign src_coll[1] = vec_coll_q;
 
   always_comb begin
     vec_dec = dec_pkt[1];
-    {vec_dec.ctl.target, vec_dec.ctl.loop_start, vec_dec.ctl.loop_end} = vec_held_q.sums;
+    {vec_dec.ctl.target, vec_dec.ctl.loop_start, vec_dec.ctl.loop_end} = vec_sums_q;
   end
 
   // EX1 REGISTER
@@ -463,7 +462,9 @@ module sy_dispatch
              pkt_i.valid && !pkt_i.exc |-> (pkt_i.op_valid & (pkt_i.op_valid + 1'b1)) == '0)
   `SY_ASSERT(op_valid_in_width, pkt_i.valid && !pkt_i.exc |-> (pkt_i.op_valid & ~SlotMask) == '0)
   `SY_ASSERT(vec_pkt_present, redirect_i.valid && redirect_i.vec |-> vec_pkt_i.valid)
-  `SY_ASSERT(vec_held_current, redirect_i.valid && redirect_i.vec |-> vec_held_q == vec_held_d)
+  `SY_ASSERT(vec_held_current,
+             redirect_i.valid && redirect_i.vec |-> vec_exc_q == src_exc_now[1] &&
+             vec_coll_q == src_coll_now[1] && vec_dec == dec_pkt[1])
   `SY_ASSERT(stall_only_with_packet, ex_stall_i |-> ex_pkt_q.valid)
   `SY_ASSERT(stall_holds, ex_stall_i && !redirect_i.valid |=> $stable(ex_pkt_q))
   `SY_ASSERT(rd_sel_current, ex_pkt_q.valid |-> rd_sel_match)
