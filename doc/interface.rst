@@ -154,6 +154,9 @@ in EX1 is discarded and becomes the PC, and ``halted_o`` rises once the scalar
 pipe is quiescent, the vector queue is empty and the vector pipes are idle.
 ``run_i`` high again resumes at the PC. A ``step_i`` pulse while halted runs one
 packet, or a branch packet with its three delay packets, and halts again.
+A halt, after a step or on ``run_i`` low, is taken only at a boundary where an
+interrupt could be taken, so the empty EX1 cycle after a taken BR's third
+delay packet (Architecture, Commit) is never a stop point.
 
 Interrupts
 ----------
