@@ -5,7 +5,7 @@ from dv.tests.vls_strides import element_bytes, layout, self_overlaps
 SOURCES = (1, 2, 3)
 LOAD_DESTINATIONS = range(4, 15)
 FIRST_BASE, FIRST_STRIDE, SECOND_BASE, SECOND_STRIDE = 20, 21, 22, 23
-AREA = 0x2000  # bases of the pairs, below the DMA stream
+AREA = 0x2000  # bases of the pairs
 
 
 def span(params, op, base, stride, esize):
@@ -18,8 +18,8 @@ def span(params, op, base, stride, esize):
 def pairs(params):
     """(first op, second op, element size, first base, first stride, second base, second stride).
 
-    Both ops of a pair want the same banks, mostly in different rows, and the
-    load and store pairs also touch the same bytes.
+    The two ops of most pairs want the same banks, and the load and store pairs
+    also touch the same bytes.
     """
     bank_bytes, row_bytes = layout(params)
     top = params['dtcm_bytes']
@@ -28,7 +28,7 @@ def pairs(params):
         for stride in (row_bytes, -row_bytes, 2 * row_bytes, bank_bytes, esize, 3 * esize + 2,
                        -(top // 2) - row_bytes):
             base = AREA + 3 * esize
-            other = AREA + row_bytes * 5 + esize  # same banks as base, other rows
+            other = base + row_bytes * 5  # the banks of base, other rows
             result += [
                 ('vlds', 'vlds', esize, base, stride, other, stride),
                 ('vlds', 'vsts', esize, base, stride, base, stride),
@@ -45,7 +45,7 @@ def pairs(params):
 
 def apart(params, base, stride, esize):
     """The nearest base from which a second store of the same stride misses the first."""
-    bank_bytes, row_bytes = layout(params)
+    bank_bytes, _ = layout(params)
     first = span(params, 'vsts', base, stride, esize)
     for offset in [esize * k for k in range(1, 8)] + [bank_bytes * k for k in range(1, 64)]:
         if not first & span(params, 'vsts', base + offset, stride, esize):
