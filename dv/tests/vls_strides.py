@@ -3,6 +3,7 @@ from dv.tests.common import Case, const, emit, finish, load_vectors, pattern, pr
 
 SOURCES = (1, 2, 3)  # pattern vectors that the stores write
 BASE_REG, STRIDE_REG, VECTOR_BASE_REG = 10, 11, 12
+SECOND_BASE_REG, SECOND_STRIDE_REG = 13, 14
 LOAD_DESTINATIONS = range(4, 15)
 
 
@@ -80,7 +81,35 @@ def build(params):
                 emit(prog, isa.vlds(register, BASE_REG, STRIDE_REG, e))
                 prog.label(f'{name}_sync')
                 emit(prog, isa.sync(m=True))
-                loads.append((name, base, stride, esize, load_rows(params, base, stride, esize)))
+                rows = load_rows(params, base, stride, esize)
+                loads.append((name, f'base {base:08x}, stride {stride}, {esize}-byte elements, '
+                              f'{rows} rows in one bank', 1 + rows))
+
+    # Two strided loads of one packet run one after the other, and the second
+    # pays its own address cycle.
+    bank_bytes, row_bytes = layout(params)
+    for e, esize in enumerate((1, 2, 4)):
+        for stride in (row_bytes, -row_bytes, bank_bytes, 3 * esize, esize):
+            for base in (0x2000, 0x2000 + 2 * esize + 1):
+                name = f'load_{len(loads)}'
+                other = base + 5 * row_bytes
+                const(prog, BASE_REG, base)
+                const(prog, STRIDE_REG, stride)
+                const(prog, SECOND_BASE_REG, other)
+                const(prog, SECOND_STRIDE_REG, -stride)
+                prog.label(name)
+                registers = [LOAD_DESTINATIONS[(destination + k) % len(LOAD_DESTINATIONS)]
+                             for k in range(2)]
+                destination += 2
+                emit(prog, isa.vlds(registers[0], BASE_REG, STRIDE_REG, e),
+                     isa.vlds(registers[1], SECOND_BASE_REG, SECOND_STRIDE_REG, e))
+                prog.label(f'{name}_sync')
+                emit(prog, isa.sync(m=True))
+                rows = (load_rows(params, base, stride, esize),
+                        load_rows(params, other, -stride, esize))
+                loads.append((name, f'pair from {base:08x} stride {stride} and {other:08x} stride '
+                              f'{-stride}, {esize}-byte elements, {rows[0]} and {rows[1]} rows in '
+                              f'one bank', 2 + sum(rows)))
 
     # Stores whose elements do not overlap one another, each checked by the
     # final DTCM contents and read back by a load of the same shape.
@@ -101,8 +130,8 @@ def build(params):
     finish(prog)
     labels = prog.labels
 
-    # The SYNC after each load waits one cycle more for each further row that
-    # one bank needs, against the spec's count of rows.
+    # The SYNC after each load packet waits one cycle more for each further
+    # address cycle or row that one bank needs.
     def sim_check(case_dir, result, params):
         commits = {}
         for cycle, kind, _, pc in trace(case_dir):
@@ -110,21 +139,20 @@ def build(params):
                 commits.setdefault(pc, []).append(cycle)
         waits = []
         problems = []
-        for name, base, stride, esize, rows in loads:
+        for name, text, cycles in loads:
             first, second = commits.get(labels[name], []), commits.get(labels[f'{name}_sync'], [])
             if len(first) != 1 or len(second) != 1:
                 problems.append(f'{name} committed {len(first)} times, its SYNC {len(second)} times')
                 continue
-            waits.append((second[0] - first[0] - rows, name, base, stride, esize, rows))
+            waits.append((second[0] - first[0] - cycles, name, text))
         if not waits:
             return problems + ['no strided load was timed']
         offsets = [wait[0] for wait in waits]
         usual = max(set(offsets), key=offsets.count)
-        for offset, name, base, stride, esize, rows in waits:
+        for offset, name, text in waits:
             if offset != usual:
-                problems.append(f'{name} (base {base:08x}, stride {stride}, {esize}-byte elements, '
-                                f'{rows} rows in one bank) took {offset - usual:+d} cycles '
-                                f'against the other strided loads')
+                problems.append(f'{name} ({text}) took {offset - usual:+d} cycles against the '
+                                f'other strided loads')
         return problems
 
     return Case(prog, sim_check=sim_check, plusargs=['+commit_trace'])
