@@ -119,9 +119,10 @@ random:
 # FORMAL
 # Every task of every proof in dv/formal, four at a time. A failed, undecided
 # or timed-out task fails the target.
+FORMAL_JOBS ?= 4
 .PHONY: formal
 formal:
-	$(PYTHON) dv/formal/run.py --work-dir $(abspath $(WORK_DIR))/formal --jobs 4
+	$(PYTHON) dv/formal/run.py --work-dir $(abspath $(WORK_DIR))/formal --jobs $(FORMAL_JOBS)
 
 # COVERAGE
 # Verilator runs the suite and the random programs with line, branch and user
