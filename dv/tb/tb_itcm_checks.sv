@@ -2,6 +2,7 @@
 module tb_itcm_checks
   import sy_pkg::*;
 #(
+    parameter int unsigned ITCM_BYTES     = 32768,
     parameter int unsigned DMA_WAIT_MAX   = 2,
     parameter int unsigned FETCH_WAIT_MAX = 3,
     parameter bit          DMA_COVER      = 1'b0,
@@ -70,8 +71,9 @@ module tb_itcm_checks
   // DMA RULES
   // The prover assumes these.
   itcm_dma_form : assert property (@(posedge clk_i) disable iff (!rst_ni)
-                                   !dma_req_i.req || dma_req_i.addr[$clog2(DMA_STRB_W)-1:0] == '0)
-    else $error("ITCM DMA beat not 16-byte aligned");
+                                   !dma_req_i.req || (dma_req_i.addr < XLEN'(ITCM_BYTES) &&
+                                                      dma_req_i.addr[$clog2(DMA_STRB_W)-1:0] == '0))
+    else $error("ITCM DMA beat outside the ITCM or not 16-byte aligned");
 
   itcm_dma_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
                                    dma_waits |=> $stable(dma_req_i))
@@ -81,7 +83,9 @@ module tb_itcm_checks
 endmodule
 
 `ifndef FORMAL
-bind sy_fetch_itcm tb_itcm_checks u_itcm_checks (
+bind sy_fetch_itcm tb_itcm_checks #(
+    .ITCM_BYTES(ITCM_BYTES)
+) u_itcm_checks (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .fetch_req_i(fetch_req_i),
