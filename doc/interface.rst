@@ -365,7 +365,7 @@ Where requests meet
    * - DMA write to an ITCM line already in the fetch buffer
      - the fetch buffer keeps the old line until it refetches; the write invalidates the loop buffer
    * - DMA and fetch on one ITCM bank
-     - they alternate; the DMA waits a bounded number of cycles
+     - they alternate; the DMA is proved to wait at most 2 cycles and a fetch at most 3
    * - interrupt and exception in the same cycle
      - the exception is taken; the interrupt stays pending
    * - NMI and irq in the same cycle

@@ -89,11 +89,15 @@ the same packet boundaries, so handler packets are checked too.
 Formal proofs
 -------------
 
-``make formal`` proves two properties with SymbiYosys at small sizes: the
-vector queue passes every entry once and in order, and the DTCM arbiter grants
-the DMA and the scalar side within their bounds. Every proof closes by
+``make formal`` proves three properties with SymbiYosys at small sizes: the
+vector queue passes every entry once and in order, the DTCM arbiter grants
+the DMA and the scalar side within their bounds, and the ITCM grants the DMA
+and the fetch within theirs. Every proof closes by
 k-induction, so none is bounded. The proof forms are single-expression
-assertions in the RTL itself, so the same checks run in every simulation. The
+assertions in the RTL itself, so the same checks run in every simulation.
+The ITCM bounds are the exception. They are held in a testbench checker,
+``tb_itcm_checks``, which the prover instantiates beside ``sy_fetch_itcm``
+and every simulation binds to that module. The
 prover takes no implication or sequence, so the sequence forms of the bounds
 are compiled out under ``FORMAL`` and the counter forms beside them carry the
 bounds to the prover. The prover reads the assertion macros from
@@ -125,15 +129,39 @@ free, apart from the interface rules listed below.
      - 4 banks of 64 bits
      - full core load
      - cover, 12 cycles
+   * - ``itcm`` ``issue4_fetch``, ``issue8_fetch``
+     - ``sy_fetch_itcm`` with its RAM, ``ISSUE_W`` 4 with 128 bytes or ``ISSUE_W`` 8 with 256 bytes
+     - full fetch load
+     - induction, k = 8
+   * - ``itcm`` ``issue4_dma``, ``issue8_dma``
+     - as above
+     - full DMA load
+     - induction, k = 8
+   * - ``itcm`` ``issue4_any``, ``issue8_any``
+     - as above
+     - any load
+     - induction, k = 8
+   * - ``itcm`` ``cover_issue4_fetch``, ``cover_issue8_fetch``
+     - as above
+     - full fetch load
+     - cover, 10 cycles
+   * - ``itcm`` ``cover_issue4_dma``, ``cover_issue8_dma``
+     - as above
+     - full DMA load
+     - cover, 10 cycles
 
 A task passes only on a full proof, or for the cover task when every cover
 statement is reached. A failed, undecided, crashed or timed-out task (30
-minutes) fails the target, and so does a prepared model that holds a constant
-x, which is how an undriven input would reach the prover. The eight tasks run
-four at a time and took 128 s of wall time on a shared machine (``make formal``).
+minutes, or 2 minutes for the ITCM tasks) fails the target, and so does a
+prepared model that holds a constant x, which is how an undriven input would reach the prover. The eighteen tasks run
+four at a time, or ``FORMAL_JOBS`` at a time. They took WALLTIME s of wall time
+three at a time on a shared machine (``make formal FORMAL_JOBS=3``), of which
+each ITCM task took 3 to 6 s.
 Each proof was also run once by hand on a copy of the RTL with a planted
 fault, an arbiter that never gives the DMA its turn and a queue head that
-never selects slot 2, and neither proof passed.
+never selects slot 2, and neither proof passed. No planted fault was run
+against the ITCM proof, whose cover tasks show instead that each of its bounds
+lowered by one fails.
 
 Vector queue
 ~~~~~~~~~~~~
@@ -197,9 +225,48 @@ rules, and each of them is also an assertion of ``sy_dtcm`` in simulation:
   and is held unchanged until granted (``dma_write_held``, ``dma_read_held``).
 
 The cover task reaches a wait of 3 cycles for the scalar request and for the
-DMA on every bank, so neither bound can be lowered. We have not proved the
-ITCM arbitration between fetch and DMA, which uses the same scheme, nor any
+DMA on every bank, so neither bound can be lowered. We have not proved any
 bound on the vector side's wait.
+
+ITCM grant bounds
+~~~~~~~~~~~~~~~~~
+
+The proof runs the real ``sy_fetch_itcm`` and ``sy_ram_sp``, with the RAM
+built from flops at this size. ``ISSUE_W`` 4 is the small build's line of 128
+bits, which a DMA beat fills, and ``ISSUE_W`` 8 is the large build's line of
+256 bits, of which a beat fills one half. Every fetch reads both banks (lines
+L and L+1), so the DMA and the fetch contend in every cycle in which both
+ask. The bounds are counted as for the DTCM, in consecutive cycles in which a
+requester asks and is not granted, and every task proves all three
+assertions.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requester
+     - Longest wait
+     - Assertion
+   * - DMA beat
+     - 2 cycles: the merge cycle of its own previous partial write and one fetch grant
+     - ``itcm_dma_wait``
+   * - Fetch request
+     - 3 cycles: a merge cycle, one DMA grant and that grant's merge cycle
+     - ``itcm_fetch_wait``
+   * - Both in one cycle
+     - never granted together
+     - ``itcm_one_grant``
+
+The fetch request is free in every task, because its port carries no rule.
+The environment assumes the DMA's interface rules, and the checker asserts
+them in simulation: a beat is 16-byte aligned inside the ITCM and is held
+unchanged until granted (``itcm_dma_form``, ``itcm_dma_held``). The write
+direction, data and strobes stay free, so partial writes and their merge
+cycles occur. Under full fetch load the fetch asks in every cycle, and under
+full DMA load a beat is offered in every cycle.
+
+The cover tasks reach a DMA wait of 2 cycles under full fetch load and under
+full DMA load, and a fetch wait of 3 cycles under full DMA load, so neither
+bound can be lowered. Under full fetch load only the DMA wait is covered.
 
 Running
 -------
