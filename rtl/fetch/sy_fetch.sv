@@ -105,6 +105,7 @@ module sy_fetch
       .follow_end_o   (follow_end),
       .follow_start_o (follow_start),
       .lb_inval_i     (dma_write),
+      .lb_dma_line_i  (itcm_dma_req_i.addr[LINE_SHIFT+:LINE_AW]),
       .vec_next_pc_i  (vec_next_pc),
       .vec_branch_i   (vec_branch_q),
       .vec_seq_o      (vec_seq),

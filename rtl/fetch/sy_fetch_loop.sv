@@ -16,6 +16,7 @@ module sy_fetch_loop
     input logic [XLEN-1:0] pc_i,
     input logic [SEQ_W-1:0] seq_i,
     input logic emit_i,  // the packet leaves PA
+    input logic buffered_i,  // it was read from the loop buffer
     input logic branch_lands_i,  // a branch target follows it
     input logic setup_i,  // pre-decoded LOOP or LOOPI
     input logic setup_n_i,
@@ -42,6 +43,8 @@ module sy_fetch_loop
     output logic in_region_o,
     output logic slot_free_o,
     input logic dma_write_i,
+    input logic [LINE_AW-1:0] dma_line_i,
+    input logic dma_hit_i,  // the loop buffer holds a packet of that line
     output logic inval_o,
     // back-edge hints for F0
     output logic [1:0] follow_ok_o,  // no return commits this cycle
@@ -81,9 +84,11 @@ module sy_fetch_loop
   logic  [     1:0]                       hold_q;  // a setup or move in flight may change the loop
   logic  [     1:0][SEQ_W-1:0]            hold_seq_q;
   logic                                   creg_inval;
+  logic                                   end_moved;
+  logic                                   dma_inval;
   logic                                   inval;
 
-  assign inval   = dma_write_i || creg_inval;
+  assign inval   = dma_inval || creg_inval;
   assign inval_o = inval;
 
   // LOOP WINDOWS
@@ -150,6 +155,44 @@ module sy_fetch_loop
   end
   assign in_region = |any_in_body || |any_start;
   assign slot_free = !cur_slot[SP_W-1];
+
+  // DMA RELEASE
+  // A DMA write releases the buffer when its line holds a captured packet,
+  // the packet in PA that may be captured now, or any line of a live loop.
+  // The last case covers body lines that sit in the fetch buffer and will be
+  // captured from their old copy.
+  logic [LINE_AW-1:0]              pc_line;
+  logic [LINE_AW-1:0]              dma_line_before;
+  logic [        5:0]              copy_live;  // loop, saved and middle copies of both loops
+  logic [        5:0][LINE_AW-1:0] copy_first;
+  logic [        5:0][LINE_AW-1:0] copy_last;
+  logic [        5:0]              range_hit;
+
+  assign pc_line         = pc_i[LINE_SHIFT+:LINE_AW];
+  assign dma_line_before = dma_line_i - LINE_AW'(1);
+
+  // The end packet may run into the line after its own.
+  always_comb begin
+    for (int n = 0; n < 2; n++) begin
+      copy_live[n]    = live[n];
+      copy_live[n+2]  = saved_live[n];
+      copy_live[n+4]  = middle_live[n];
+      copy_first[n]   = loop_q[n].start[LINE_SHIFT+:LINE_AW];
+      copy_first[n+2] = saved_q[n].start[LINE_SHIFT+:LINE_AW];
+      copy_first[n+4] = middle_q[n].start[LINE_SHIFT+:LINE_AW];
+      copy_last[n]    = loop_q[n].last[LINE_SHIFT+:LINE_AW];
+      copy_last[n+2]  = saved_q[n].last[LINE_SHIFT+:LINE_AW];
+      copy_last[n+4]  = middle_q[n].last[LINE_SHIFT+:LINE_AW];
+    end
+    for (int c = 0; c < 6; c++) begin
+      range_hit[c] = copy_live[c] && dma_line_i >= copy_first[c] &&
+                     {1'b0, dma_line_i} <= {1'b0, copy_last[c]} + (LINE_AW + 1)'(1);
+    end
+  end
+
+  assign dma_inval = dma_write_i &&
+                     (dma_hit_i || |range_hit ||
+                      dma_line_i == pc_line || dma_line_before == pc_line);
 
   // LOOP DECISIONS
   logic [     1:0]           count_write;
@@ -469,6 +512,14 @@ module sy_fetch_loop
       end
     end
 
+    if (end_moved) begin
+      for (int n = 0; n < 2; n++) begin
+        loop_d[n].body   = 1'b0;
+        saved_d[n].body  = 1'b0;
+        middle_d[n].body = 1'b0;
+      end
+    end
+
     if (inval) begin
       for (int n = 0; n < 2; n++) begin
         loop_d[n].started   = 1'b0;
@@ -496,7 +547,27 @@ module sy_fetch_loop
     end
   end
 
-  // A move that changes a start or end address drops the loop buffer.
+  // FETCH STREAM MARK
+  // Line of the last packet taken from the fetch buffer. While a body runs
+  // from the loop buffer, the fetch buffer holds this line and the lines
+  // after it, so an exit at or past it needs no refetch.
+  logic [LINE_AW-1:0] stream_line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stream_line_q <= '0;
+    end else if (flush_i) begin
+      stream_line_q <= resume_pc_i[LINE_SHIFT+:LINE_AW];
+    end else if (emit_i && !buffered_i) begin
+      stream_line_q <= pc_line;
+    end
+  end
+
+  // A move that changes a start address drops the loop buffer, because the
+  // slot of the new start packet is not known. A new end keeps it, and
+  // capture runs on past the old end packet if the body grows. An end before
+  // the fetch stream mark drops it too, because the lines between the new
+  // end and the mark are gone and the exit would wait for them.
   always_comb begin
     logic            move_loop;
     logic [     1:0] move_field;
@@ -508,12 +579,17 @@ module sy_fetch_loop
     old_start  = setup_pend[move_loop] ? saved_q[move_loop].start : loop_q[move_loop].start;
     old_last   = setup_pend[move_loop] ? saved_q[move_loop].last : loop_q[move_loop].last;
     creg_inval = 1'b0;
+    end_moved  = 1'b0;
     if (commit_i.valid && commit_i.creg_we && commit_i.creg >= CR_LC0 &&
         commit_i.creg <= CR_LE1) begin
       if (move_field == 2'd1) begin
         creg_inval = commit_i.creg_data != old_start;
-      end else if (move_field == 2'd2) begin
-        creg_inval = commit_i.creg_data != old_last;
+      end else if (move_field == 2'd2 && commit_i.creg_data != old_last) begin
+        if (commit_i.creg_data[LINE_SHIFT+:LINE_AW] >= stream_line_q) begin
+          end_moved = 1'b1;
+        end else begin
+          creg_inval = 1'b1;
+        end
       end
     end
   end
@@ -548,7 +624,7 @@ module sy_fetch_loop
 
   assign known = {loop_q[1].known, loop_q[0].known};
 
-  `SY_ASSERT_KNOWN(state_known, {slot_q, pend_count_q, hold_q, move_flight_q})
+  `SY_ASSERT_KNOWN(state_known, {slot_q, pend_count_q, hold_q, move_flight_q, stream_line_q})
   `SY_ASSERT(pointer_in_range, slot_q <= SP_W'(LOOP_SLOTS))
   `SY_ASSERT(slot_from_two, cur_slot == (slot_zero ? SP_W'(0) : slot_q))
   `SY_ASSERT(at_most_two_pending, pend_count_q[0] != 2'd3 && pend_count_q[1] != 2'd3)
@@ -558,6 +634,10 @@ module sy_fetch_loop
   `SY_COVER(two_provisional_setups, pend_count_q[0] == 2'd2 || pend_count_q[1] == 2'd2)
   `SY_COVER(setup_dropped, commit_i.valid && commit_i.loop_drop)
   `SY_COVER(packet_waits_for_move, move_wait)
+  `SY_COVER(end_move_keeps_body, end_moved && (loop_q[0].started || loop_q[1].started))
+  `SY_COVER(end_move_before_mark, creg_inval && commit_i.creg inside {CR_LE0, CR_LE1})
+  `SY_COVER(dma_write_keeps_body,
+            dma_write_i && !dma_inval && (loop_q[0].started || loop_q[1].started))
 `endif
 
 endmodule

@@ -33,6 +33,7 @@ module sy_fetch_pa
     output logic [1:0][LINE_AW-1:0] follow_end_o,
     output logic [1:0][LINE_AW-1:0] follow_start_o,
     input logic lb_inval_i,  // DMA write into the ITCM
+    input logic [LINE_AW-1:0] lb_dma_line_i,
     // side-buffer packet
     input logic [XLEN-1:0] vec_next_pc_i,
     input logic vec_branch_i,
@@ -188,6 +189,7 @@ module sy_fetch_pa
   logic [      TAG_W-1:0]           peek_tag;
   logic                             lb_hit;
   logic                             inval;
+  logic                             lb_dma_hit;
   logic                             slot_zero;
   logic [       SP_W-1:0]           slot_reg;
   logic                             rest_valid;
@@ -216,6 +218,8 @@ module sy_fetch_pa
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .inval_i           (inval),
+      .dma_line_i        (lb_dma_line_i),
+      .dma_hit_o         (lb_dma_hit),
       .write_i           (capture_q),
       .write_slot_i      (capture_slot_q),
       .write_ops_i       (capture_ops_q),
@@ -352,6 +356,7 @@ module sy_fetch_pa
       .pc_i           (pc_q),
       .seq_i          (seq_q),
       .emit_i         (emit),
+      .buffered_i     (lb_hit),
       .branch_lands_i (eff_left == 2'd1),
       .setup_i        (is_setup),
       .setup_n_i      (setup_n),
@@ -376,6 +381,8 @@ module sy_fetch_pa
       .in_region_o    (in_region),
       .slot_free_o    (slot_free),
       .dma_write_i    (lb_inval_i),
+      .dma_line_i     (lb_dma_line_i),
+      .dma_hit_i      (lb_dma_hit),
       .inval_o        (inval),
       .follow_ok_o    (follow_ok_o),
       .follow_ret_ok_o(follow_ret_ok_o),

@@ -6,11 +6,15 @@ module sy_loop_buffer
 #(
     parameter  int unsigned ISSUE_W = 4,
     parameter  int unsigned TAG_W   = 13,
-    localparam int unsigned CNT_W   = $clog2(ISSUE_W + 1)
+    localparam int unsigned CNT_W   = $clog2(ISSUE_W + 1),
+    localparam int unsigned OFF_W   = $clog2(ISSUE_W),
+    localparam int unsigned LINE_AW = TAG_W - OFF_W
 ) (
     input logic clk_i,
     input logic rst_ni,
     input logic inval_i,  // drop every entry, wins over a write to the array
+    input logic [LINE_AW-1:0] dma_line_i,  // ITCM line of the DMA request
+    output logic dma_hit_o,  // that line holds a captured packet
     // capture
     input logic write_i,
     input logic [LOOP_SLOT_W-1:0] write_slot_i,
@@ -48,6 +52,7 @@ module sy_loop_buffer
 
   entry_t [LOOP_SLOTS-1:0] entry_q;
   logic   [LOOP_SLOTS-1:0] valid_q;
+  logic   [LOOP_SLOTS-1:0] cross_q;  // the packet runs into the next line
   entry_t                  write_entry;
   logic                    write_en;
   entry_t                  read_entry;
@@ -59,6 +64,11 @@ module sy_loop_buffer
           tag: write_tag_i
       };
   assign write_en = write_i && !inval_i;
+
+  logic write_cross;
+
+  assign write_cross = (CNT_W + 1)'(write_tag_i[OFF_W-1:0]) + (CNT_W + 1)'(write_count_i) >
+                       (CNT_W + 1)'(ISSUE_W);
 
   // STORAGE
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -74,6 +84,7 @@ module sy_loop_buffer
   always_ff @(posedge clk_i) begin
     if (write_en) begin
       entry_q[write_slot_i] <= write_entry;
+      cross_q[write_slot_i] <= write_cross;
     end
   end
 
@@ -132,6 +143,26 @@ module sy_loop_buffer
       first_peek_tag_o   = entry_q[1].tag;
     end
   end
+
+  // DMA HIT
+  // A packet hits when it starts in the written line or runs into it from the
+  // line before. The entry on its way in counts as well.
+  logic [LOOP_SLOTS-1:0] entry_hit;
+  logic [   LINE_AW-1:0] line_before;
+  logic                  write_hit;
+
+  assign line_before = dma_line_i - LINE_AW'(1);
+
+  always_comb begin
+    for (int unsigned e = 0; e < LOOP_SLOTS; e++) begin
+      entry_hit[e] = valid_q[e] && (entry_q[e].tag[TAG_W-1:OFF_W] == dma_line_i ||
+                                    (cross_q[e] && entry_q[e].tag[TAG_W-1:OFF_W] == line_before));
+    end
+  end
+
+  assign write_hit = write_i && (write_tag_i[TAG_W-1:OFF_W] == dma_line_i ||
+                                 (write_cross && write_tag_i[TAG_W-1:OFF_W] == line_before));
+  assign dma_hit_o = |entry_hit || write_hit;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
