@@ -590,7 +590,8 @@ address and a count. Rules:
   every distinct packet executed at addresses from LS to LE of a loop with a
   count above 0 is captured once. Capturing the 33rd raises the loop-overflow
   exception on that packet. A setup, a MVC to LS or LE, and a loop falling
-  through release the captured packets of that loop.
+  through release the captured packets that no longer lie from LS to LE of
+  a loop with a count above 0.
 - A guarded setup whose guard fails changes nothing.
 - Loop state is architectural in the LC, LS and LE control registers. A
   handler that uses loops saves and restores them.
