@@ -41,6 +41,7 @@ module sy_fetch_loop
     output logic slot_zero_o,  // slot_o is zero because a start opens a fresh region
     output logic [SP_W-1:0] slot_q_o,
     output logic in_region_o,
+    output logic tail_o,  // read the buffer past a loop exit, nothing captured
     output logic slot_free_o,
     input logic dma_write_i,
     input logic [LINE_AW-1:0] dma_line_i,
@@ -326,6 +327,50 @@ module sy_fetch_loop
     end
   end
 
+  // EXIT THROUGH THE HELD TRACE
+  // After a held body falls through, the slots after the end packet hold the
+  // packets that followed it when it was captured. PA reads them while they
+  // match its address and no other body surrounds it, which covers the lines
+  // that an earlier end left behind the fetch stream mark.
+  logic fall;
+  logic tail_q;
+  logic tail_d;
+  logic trace_jump_q;  // a branch landed in a region since the trace started
+  logic trace_jump_d;
+
+  assign fall = !back && ((end_hit[0] && in_body[0]) || (end_hit[1] && in_body[1]));
+
+  always_comb begin
+    tail_d       = tail_q;
+    trace_jump_d = trace_jump_q;
+    if (emit_i) begin
+      tail_d = !branch_lands_i && (fall || (tail_q && buffered_i && !in_region));
+      if (branch_lands_i && (in_region || tail_q)) begin
+        trace_jump_d = 1'b1;
+      end else if (setup_i && !in_region) begin
+        trace_jump_d = 1'b0;
+      end
+    end
+    if (inval || flush_i) begin
+      tail_d = 1'b0;
+    end
+    if (inval) begin
+      trace_jump_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tail_q       <= 1'b0;
+      trace_jump_q <= 1'b0;
+    end else begin
+      tail_q       <= tail_d;
+      trace_jump_q <= trace_jump_d;
+    end
+  end
+
+  assign tail_o = tail_q;
+
   // LOOP STATE UPDATE
   loop_t [     1:0]                       loop_d;
   loop_t [     1:0]                       saved_d;
@@ -399,6 +444,8 @@ module sy_fetch_loop
       // back-edge is captured in the next slot, like any other packet.
       if (in_region) begin
         slot_d = (back && !branch_lands_i) ? back_slot : slot_free ? cur_slot + SP_W'(1) : cur_slot;
+      end else if (tail_q && buffered_i) begin
+        slot_d = slot_q + SP_W'(1);
       end
     end
 
@@ -566,8 +613,8 @@ module sy_fetch_loop
   // A move that changes a start address drops the loop buffer, because the
   // slot of the new start packet is not known. A new end keeps it, and
   // capture runs on past the old end packet if the body grows. An end before
-  // the fetch stream mark drops it too, because the lines between the new
-  // end and the mark are gone and the exit would wait for them.
+  // the fetch stream mark relies on the exit read through the held trace,
+  // so it drops the buffer if a branch may have left a gap in that trace.
   always_comb begin
     logic            move_loop;
     logic [     1:0] move_field;
@@ -585,7 +632,7 @@ module sy_fetch_loop
       if (move_field == 2'd1) begin
         creg_inval = commit_i.creg_data != old_start;
       end else if (move_field == 2'd2 && commit_i.creg_data != old_last) begin
-        if (commit_i.creg_data[LINE_SHIFT+:LINE_AW] >= stream_line_q) begin
+        if (commit_i.creg_data[LINE_SHIFT+:LINE_AW] >= stream_line_q || !trace_jump_q) begin
           end_moved = 1'b1;
         end else begin
           creg_inval = 1'b1;
@@ -634,6 +681,7 @@ module sy_fetch_loop
   `SY_COVER(two_provisional_setups, pend_count_q[0] == 2'd2 || pend_count_q[1] == 2'd2)
   `SY_COVER(setup_dropped, commit_i.valid && commit_i.loop_drop)
   `SY_COVER(packet_waits_for_move, move_wait)
+  `SY_COVER(exit_through_trace, tail_q && buffered_i && emit_i)
   `SY_COVER(end_move_keeps_body, end_moved && (loop_q[0].started || loop_q[1].started))
   `SY_COVER(end_move_before_mark, creg_inval && commit_i.creg inside {CR_LE0, CR_LE1})
   `SY_COVER(dma_write_keeps_body,

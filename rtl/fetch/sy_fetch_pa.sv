@@ -190,6 +190,7 @@ module sy_fetch_pa
   logic                             lb_hit;
   logic                             inval;
   logic                             lb_dma_hit;
+  logic                             lb_tail;
   logic                             slot_zero;
   logic [       SP_W-1:0]           slot_reg;
   logic                             rest_valid;
@@ -248,7 +249,7 @@ module sy_fetch_pa
   // and the start compares only pick the result.
   assign first_hit = first_valid && first_tag == pc_q[2+:TAG_W];
   assign rest_hit = !slot_reg[SP_W-1] && rest_valid && rest_tag == pc_q[2+:TAG_W];
-  assign lb_hit = in_region && (slot_zero ? first_hit : rest_hit);
+  assign lb_hit = (in_region || lb_tail) && (slot_zero ? first_hit : rest_hit);
   assign lb_ops = slot_zero ? first_ops : rest_ops;
   assign lb_count = slot_zero ? first_count : rest_count;
   assign lb_long = slot_zero ? first_long : rest_long;
@@ -379,6 +380,7 @@ module sy_fetch_pa
       .slot_zero_o    (slot_zero),
       .slot_q_o       (slot_reg),
       .in_region_o    (in_region),
+      .tail_o         (lb_tail),
       .slot_free_o    (slot_free),
       .dma_write_i    (lb_inval_i),
       .dma_line_i     (lb_dma_line_i),
