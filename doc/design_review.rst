@@ -103,3 +103,23 @@ that covers it, or says that none exists yet.
      - high
      - Required: keep the words the side buffer read, which the fetch-buffer rule allows, or refetch at most once per entry.
      - ``irq_entry_contended`` (vector lines rewritten once, and one line twelve times in single beats); a FIXED burst one beat a cycle needs a testbench option and is not written
+   * - 18
+     - Proposed change: a move to LE keeps the loop buffer. After LE moves to an earlier packet, the last pass falls through to a packet whose line the fetch buffer no longer holds, because it holds the lines after the old end, so the exit waits for a refetch.
+     - medium
+     - After a held body falls through, packet assembly reads the packets that followed the end packet in the trace from the slots after it while they match the address. A move to an earlier end that lies before the last line taken from the fetch buffer drops the buffer if a branch has landed in the trace since it started.
+     - ``loop_le_move_exit`` (LE0 and LE1 moved earlier and later in the second pass, nested loops, every back-edge and exit timed)
+   * - 19
+     - Proposed change: a DMA write drops the loop buffer only on a hit. A write to a body line that the fetch buffer holds but that is not captured yet is no hit, so the old words are captured and replayed until the loop ends.
+     - low
+     - A write also drops the buffer when its line lies from the line of LS to the line after that of LE of a loop with a count above 0.
+     - ``loop_capture_dma_stale``
+   * - 20
+     - Proposed change: the exit reads the trace after an earlier end. A taken branch in an earlier pass leaves a gap in the trace, the slot after the new end holds another packet, and the exit waits for a refetch.
+     - medium
+     - A branch that lands inside a loop body marks the trace, and a move to an earlier end before the fetch line mark then drops the buffer as before.
+     - ``loop_exit_trace_gap``
+   * - 21
+     - Proposed change: the exit reads the trace after an earlier end. The packets past the new end are released, so a DMA write to their lines would not be a hit, and the exit would read their old words.
+     - medium
+     - The DMA test compares the line with every packet the loop buffer holds, released or not, so such a write drops the buffer.
+     - ``loop_exit_dma_stale``

@@ -360,7 +360,7 @@ Where requests meet
    * - slave read and write channels to the same address
      - order free; a read that starts after the write response sees the write
    * - DMA write to an ITCM line already in the fetch buffer
-     - the fetch buffer keeps the old line until it refetches; the write invalidates the loop buffer when the line holds a captured packet or lies within a loop with a count above 0 (from the line of LS to the line after that of LE)
+     - the fetch buffer keeps the old line until it refetches; the write invalidates the loop buffer when the buffer still holds a packet of that line, released or not, or when the line lies within a loop with a count above 0 (from the line of LS to the line after that of LE)
    * - DMA and fetch on one ITCM bank
      - they alternate; the DMA waits a bounded number of cycles
    * - interrupt and exception in the same cycle
