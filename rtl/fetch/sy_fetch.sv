@@ -157,17 +157,19 @@ module sy_fetch
     end
   end
 
+  // The vector line goes ahead of a PA refetch, which keeps its line in
+  // fetch_line_q as when the DMA wins, so that entry waits only for the ITCM.
   always_comb begin
     early_req       = 1'b0;
     early_line      = fetch_line_q;
     early_to_buffer = 1'b0;
-    if (jump) begin
+    if ((vec_new || vec_pend_q) && !redirect_i.valid) begin
+      early_req  = 1'b1;
+      early_line = vec_new ? vec_addr_i[LINE_SHIFT+:LINE_AW] : vec_addr_q[LINE_SHIFT+:LINE_AW];
+    end else if (jump) begin
       early_req       = 1'b1;
       early_line      = jump_line;
       early_to_buffer = 1'b1;
-    end else if ((vec_new || vec_pend_q) && !redirect_i.valid) begin
-      early_req  = 1'b1;
-      early_line = vec_new ? vec_addr_i[LINE_SHIFT+:LINE_AW] : vec_addr_q[LINE_SHIFT+:LINE_AW];
     end else if (run_q && !redirect_i.valid && seq_room) begin
       early_req       = 1'b1;
       early_to_buffer = 1'b1;
@@ -393,15 +395,6 @@ module sy_fetch
       .long_o  (vec_long)
   );
 
-  // Only a DMA write to one of the two lines read for the side buffer drops
-  // it, so that an ITCM rewrite elsewhere cannot hold off interrupt entry.
-  logic               vec_overwrite;
-  logic [LINE_AW-1:0] dma_line;
-
-  assign dma_line = itcm_dma_req_i.addr[LINE_SHIFT+:LINE_AW];
-  assign vec_overwrite = dma_write && (dma_line == vec_addr_q[LINE_SHIFT+:LINE_AW] ||
-                                       dma_line == vec_addr_q[LINE_SHIFT+:LINE_AW] + LINE_AW'(1));
-
   assign vec_new = vec_req_i &&
                    (vec_addr_i != vec_addr_q || (!vec_pend_q && !f1_vec_q && !vec_have_q));
   assign vec_issue = fetch_gnt && !fetch_to_buffer;
@@ -426,15 +419,22 @@ module sy_fetch
       if (vec_new) begin
         vec_addr_q <= vec_addr_i;
         vec_pend_q <= !vec_issue;
-        vec_have_q <= 1'b0;
-      end else if (vec_issue) begin
+      end else if (vec_issue || !vec_req_i) begin
         vec_pend_q <= 1'b0;
       end else if (f1_vec_q && !vec_arrive) begin
         vec_pend_q <= 1'b1;
       end
 
+      // A DMA write after the read is not seen, as in the fetch buffer, so
+      // that DMA traffic cannot hold off entry. The copy lives only as long
+      // as the request, so a later request reads the line again.
+      if (vec_new || !vec_req_i || (redirect_i.valid && redirect_i.vec)) begin
+        vec_have_q <= 1'b0;
+      end else if (vec_arrive) begin
+        vec_have_q <= 1'b1;
+      end
+
       if (vec_arrive) begin
-        vec_have_q   <= !vec_overwrite;
         vec_count_q  <= vec_count;
         vec_long_q   <= vec_long;
         vec_branch_q <= 1'b0;
@@ -444,8 +444,6 @@ module sy_fetch
             vec_branch_q <= 1'b1;
           end
         end
-      end else if (vec_overwrite || (redirect_i.valid && redirect_i.vec)) begin
-        vec_have_q <= 1'b0;
       end
     end
   end
@@ -484,6 +482,14 @@ module sy_fetch
   `SY_ASSERT(vec_held, vec_ready_o && !redirect_i.valid |=> !vec_have_q || $stable(vec_ops_q))
   `SY_ASSERT(vec_taken_when_ready, redirect_i.valid && redirect_i.vec |-> vec_have_q)
   `SY_ASSERT(vec_table_aligned, vec_req_i |-> vec_addr_i[LINE_SHIFT-1:0] == '0)
+  `SY_ASSERT(vec_kept, vec_ready_o && !(redirect_i.valid && redirect_i.vec) |=> vec_have_q)
+  // Only ITCM arbitration may hold the vector line: a merge cycle, one lost
+  // contention and a second merge cycle.
+  logic vec_lost;
+
+  assign vec_lost = (vec_new || vec_pend_q) && !redirect_i.valid && !target_now && !vec_issue;
+
+  `SY_ASSERT(vec_grant_bound, vec_lost ##1 vec_lost ##1 vec_lost |=> !vec_lost)
   `SY_ASSERT_NEVER(idle_with_packet, idle_o && pkt_o.valid)
 `endif
 
