@@ -83,8 +83,8 @@ k of that class. Op position inside the packet does not matter.
      - 2
 
 More ops of a class than units, an undefined encoding, an illegal ``.new``, or
-a branch, return or SYNC inside the delay packets of a branch raises the
-illegal-packet exception. An illegal packet commits nothing.
+a branch, return, SYNC or move to ISTP inside the delay packets of a branch
+raises the illegal-packet exception. An illegal packet commits nothing.
 
 All sources are read at the start of the packet. A result lands after its
 latency, counted in packets of its own side, so the packet issued ``L``
@@ -567,7 +567,9 @@ static shadow of a packet holding a branch op (whether its guard passes or not)
 is the 3 packets that follow it in execution order, and a branch op, a return
 or a SYNC in that shadow raises the illegal-packet exception. A scalar load or
 store in the third delay packet is also illegal, so that interrupt entry never
-waits for one (VEXT is allowed there). If a loop end packet sits among the
+waits for one (VEXT is allowed there). A move to ISTP anywhere in the shadow is
+illegal as well, because it would send an interrupt that is already waiting for
+the shadow to another vector line. If a loop end packet sits among the
 delay packets it does its back-edge and decrement as usual. If the branch
 lands right after a loop end packet, the branch target replaces the back-edge
 target and the count is still decremented.
@@ -643,7 +645,7 @@ The PC wraps modulo ``ITCM_BYTES``.
      - Raised by
    * - 1
      - illegal packet
-     - undefined encoding, class overflow, chain too long, illegal ``.new``, branch, return or SYNC in a delay packet, scalar load or store in the third delay packet, bad control register access
+     - undefined encoding, class overflow, chain too long, illegal ``.new``, branch, return, SYNC or move to ISTP in a delay packet, scalar load or store in the third delay packet, bad control register access
    * - 2
      - write collision
      - two passing writes to one register in a packet

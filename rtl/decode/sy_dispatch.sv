@@ -133,6 +133,7 @@ module sy_dispatch
     logic       [ ISSUE_W-1:0] branch;
     logic       [ ISSUE_W-1:0] sync;
     logic       [ ISSUE_W-1:0] mem;
+    logic       [ ISSUE_W-1:0] istp_write;
     salu_op_t                  slot_salu     [ISSUE_W];
     ctl_op_t                   slot_ctl      [ISSUE_W];
     sls_op_t                   slot_sls      [ISSUE_W];
@@ -174,6 +175,11 @@ module sy_dispatch
           .sls_o    (slot_sls[i]),
           .vop_o    (slot_vop[i])
       );
+
+      // An ISTP move in a delay packet could restart the vector-line read
+      // after the interrupt was prioritized, past the entry limit.
+      assign istp_write[i] = is_ctl[i] && slot_ctl[i].fn == CF_MVC_TO &&
+                             slot_ctl[i].creg == CR_ISTP;
     end
 
     // CLASS CROSSBAR
@@ -245,7 +251,7 @@ module sy_dispatch
       overflow = more_than(is_salu, N_SALU) || more_than(is_ctl, 1) || more_than(is_sls, 1) ||
           more_than(is_valu, 1) || more_than(is_vmac, 1) || more_than(is_vls, N_VLS);
 
-      placement_bad = (pkt.dly != '0 && (branch != '0 || sync != '0)) ||
+      placement_bad = (pkt.dly != '0 && (branch != '0 || sync != '0 || istp_write != '0)) ||
                       (pkt.dly == 2'd3 && mem != '0);
 
       new_illegal = 1'b0;
