@@ -447,6 +447,8 @@ class Model:
         if self.shadow_left:
             if any(name in BRANCH_OPS or name == 'sync' for name in names):
                 raise PacketException(ILLEGAL)
+            if any(op.name == 'mvc' and op.f['dir'] == 1 and op.f['cr'] == ISTP for op in ops):
+                raise PacketException(ILLEGAL)
             if self.shadow_left == 1 and any(name in ('ld', 'st') for name in names):
                 raise PacketException(ILLEGAL)
 

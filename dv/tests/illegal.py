@@ -22,10 +22,11 @@ def build(params):
     expect_fault(prog, [isa.mvc_to('ifr', 1)], 'after_ifr')
     expect_fault(prog, [isa.mvc_from(1, 40)], 'after_cr40')
 
-    # branch, return or SYNC in the delay packets, LD or ST in the third one
+    # branch, return, SYNC or a move to ISTP in the delay packets, LD or ST in the third one
     for name, op, slot in (('br_in_delay', isa.b(0), 1), ('reti_in_delay', isa.reti(), 2),
                            ('sync_in_delay', isa.sync(0), 3), ('ld_third', isa.ld(2, 0, 0), 3),
-                           ('st_third', isa.st(2, 0, 0), 3)):
+                           ('st_third', isa.st(2, 0, 0), 3),
+                           ('istp_in_delay', isa.mvc_to('istp', 0), 2)):
         label = 'after_' + name
         resume = isa.Ref(lambda address, labels, label=label: isa.movk(29, labels[label]), 'movk')
         prog.emit(isa.packet([resume]))

@@ -50,6 +50,7 @@ def shadow_illegal():
         'branch_untaken_shadow': (2, isa.b(0)),
         'load_third_delay': (3, isa.ld(1, 0, 0)),
         'store_third_delay': (3, isa.st(1, 0, 0)),
+        'istp_move_in_delay': (2, isa.mvc_to('istp', 1)),
     }
     for name, (position, op) in forms.items():
         p = program()
