@@ -395,8 +395,11 @@ module sy_fetch
       .long_o  (vec_long)
   );
 
+  // Only the line bits decide a new read, so the full address compare stays
+  // off the F0 request. The address register follows the request.
   assign vec_new = vec_req_i &&
-                   (vec_addr_i != vec_addr_q || (!vec_pend_q && !f1_vec_q && !vec_have_q));
+                   (vec_addr_i[LINE_SHIFT+:LINE_AW] != vec_addr_q[LINE_SHIFT+:LINE_AW] ||
+                    (!vec_pend_q && !f1_vec_q && !vec_have_q));
   assign vec_issue = fetch_gnt && !fetch_to_buffer;
   assign vec_arrive = f1_vec_q && f1_vec_line_q == vec_addr_q[LINE_SHIFT+:LINE_AW] && !vec_new;
 
@@ -411,13 +414,16 @@ module sy_fetch
       vec_count_q   <= '0;
       vec_long_q    <= 1'b0;
     end else begin
-      f1_vec_q <= vec_issue;
+      f1_vec_q <= vec_issue && vec_req_i;
       if (vec_issue) begin
         f1_vec_line_q <= fetch_line;
       end
 
-      if (vec_new) begin
+      if (vec_req_i) begin
         vec_addr_q <= vec_addr_i;
+      end
+
+      if (vec_new) begin
         vec_pend_q <= !vec_issue;
       end else if (vec_issue || !vec_req_i) begin
         vec_pend_q <= 1'b0;
@@ -454,7 +460,13 @@ module sy_fetch
     end
   end
 
-  assign vec_next_pc = vec_addr_q + {{(XLEN - CNT_W - 2) {1'b0}}, vec_count_q, 2'b00};
+  // The vector line is aligned, so the next packet address is either inside
+  // it or the start of the next line.
+  logic vec_full;
+
+  assign vec_full = vec_count_q == CNT_W'(ISSUE_W);
+  assign vec_next_pc = vec_full ? {vec_addr_q[XLEN-1:LINE_SHIFT] + 1'b1, LINE_SHIFT'(0)} :
+                                  {vec_addr_q[XLEN-1:LINE_SHIFT], LINE_SHIFT'({vec_count_q, 2'b00})};
   assign vec_ready_o = vec_have_q && vec_req_i && vec_addr_i == vec_addr_q;
 
   always_comb begin
@@ -482,6 +494,9 @@ module sy_fetch
   `SY_ASSERT(vec_held, vec_ready_o && !redirect_i.valid |=> !vec_have_q || $stable(vec_ops_q))
   `SY_ASSERT(vec_taken_when_ready, redirect_i.valid && redirect_i.vec |-> vec_have_q)
   `SY_ASSERT(vec_table_aligned, vec_req_i |-> vec_addr_i[LINE_SHIFT-1:0] == '0)
+  `SY_ASSERT(
+      vec_next_exact,
+      vec_have_q |-> vec_next_pc == vec_addr_q + {{(XLEN - CNT_W - 2) {1'b0}}, vec_count_q, 2'b00})
   `SY_ASSERT(vec_kept, vec_ready_o && !(redirect_i.valid && redirect_i.vec) |=> vec_have_q)
   // Only ITCM arbitration may hold the vector line: a merge cycle, one lost
   // contention and a second merge cycle.
