@@ -183,6 +183,56 @@ interrupts. An AXI master access goes out only in a
 cycle in which its packet could otherwise commit, and from then on the packet
 is not pre-empted.
 
+Interrupt entry
+---------------
+
+When ``sy_ctrl`` prioritizes an interrupt, it asks ``sy_fetch`` for the
+handler's vector line and holds the request while that interrupt stays chosen.
+F0 reads the line into the side buffer ahead of program fetch and of a PA
+refetch. Only a control redirect or a taken-branch target goes first. Dispatch
+decodes the handler's first packet from the side buffer, and the take waits for
+a packet at a boundary and for the copy to have been present for two cycles,
+because dispatch registers the handler packet's address sums and checks. The
+handler's first packet enters EX1 in the cycle after the take, and F0 fetches
+the lines after it from the ITCM.
+
+The side buffer keeps the words it read until the take or until the request
+ends (another interrupt is chosen, ISTP changes, or the level, the enable or
+the run state drops). A DMA write to the vector line after the read is not seen
+by that entry, as for a line in the fetch buffer. The read therefore waits only
+for ITCM arbitration, which costs at most a merge cycle, one lost contention
+and a second merge cycle. With the pin first high in cycle 0:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - No ITCM contention
+     - Worst ITCM contention
+   * - level prioritized, side-buffer request at F0
+     - 2
+     - 2
+   * - ITCM grant
+     - 2
+     - 5
+   * - copy present
+     - 4
+     - 7
+   * - take
+     - 5
+     - 8
+   * - handler's first packet in EX1
+     - 6
+     - 9
+
+With a branch shadow the take waits for the last delay packet instead, which
+commits by cycle 13, and the handler reaches EX1 by cycle 15. A move to ISTP
+is illegal in a delay packet, so the copy read at prioritization stays valid
+through the shadow. ``irq_entry_timing`` checks the uncontended figures exactly,
+and ``irq_entry_contended`` checks the bound of 9 cycles while the DMA rewrites
+the vector table (``make test``), where it measured 6 to 7 cycles on the
+small, large and mid-span builds.
+
 Trace signals
 -------------
 

@@ -101,5 +101,10 @@ that covers it, or says that none exists yet.
    * - 17
      - Reviewed after it was built: a DMA write to a line held in the side buffer marks it stale and has it fetched again before the handler's first packet leaves PA. A DMA that writes the vector line back to back (FIXED bursts, one beat a cycle) makes every refetch stale again, so interrupt entry has no bound.
      - high
-     - Required: keep the words the side buffer read, which the fetch-buffer rule allows, or refetch at most once per entry.
+     - The side buffer keeps the words it read until the take or the end of the request, as the fetch buffer keeps a line, and drops them when the request ends. Its read goes ahead of a PA refetch at F0, so it waits only for ITCM arbitration and the handler reaches EX1 by cycle 9 without a shadow.
      - ``irq_entry_contended`` (vector lines rewritten once, and one line twelve times in single beats); a FIXED burst one beat a cycle needs a testbench option and is not written
+   * - 18
+     - Proposed change, case 17's fix: an irq is prioritized in cycle 2 during a branch shadow whose delay packets wait on scalar bank conflicts, and a MVC to ISTP in the third delay packet commits in cycle 13. The side-buffer copy is dropped and read again with the new ISTP, so the handler reaches EX1 in cycle 18, or 21 with ITCM contention.
+     - medium
+     - A move to ISTP in a delay packet is an illegal packet.
+     - ``illegal`` (a move to ISTP in the second delay packet)

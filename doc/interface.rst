@@ -361,6 +361,8 @@ Where requests meet
      - order free; a read that starts after the write response sees the write
    * - DMA write to an ITCM line already in the fetch buffer
      - the fetch buffer keeps the old line until it refetches; the write invalidates the loop buffer
+   * - DMA write to the vector line of an interrupt that is already prioritized
+     - the handler's first packet runs the old or the new words (order free), and entry is not delayed. A write whose response arrived before the interrupt was enabled is always seen
    * - DMA and fetch on one ITCM bank
      - they alternate; the DMA waits a bounded number of cycles
    * - interrupt and exception in the same cycle
