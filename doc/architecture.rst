@@ -197,8 +197,8 @@ handler's first packet enters EX1 in the cycle after the take, and F0 fetches
 the lines after it from the ITCM.
 
 The side buffer keeps the words it read until the take or until the request
-ends (another interrupt is chosen, ISTP changes, or the level, the enable or
-the run state drops). A DMA write to the vector line after the read is not seen
+ends (another interrupt is chosen, ISTP moves the entry to another line, or the
+level, the enable or the run state drops). A DMA write to the vector line after the read is not seen
 by that entry, as for a line in the fetch buffer. The read therefore waits only
 for ITCM arbitration, which costs at most a merge cycle, one lost contention
 and a second merge cycle. With the pin first high in cycle 0:
