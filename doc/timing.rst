@@ -784,14 +784,17 @@ ASAP7 cell models and the simulation models of the RAM macros (``rtl/sim/``).
   release that ``halted_o``, ``exc_valid_o``, ``irq_ack_o`` and the valid and
   ready signals of both AXI ports are known.
 
-Both passed at ``make gates`` on the small-build netlist of ``make synth`` on
-``d20d0db`` (166,335 cells). The ``fir`` test ran 28,257 cycles with the MAC
-slot busy in 98.4% of the kernel cycles and no error, and the reset check saw
-every control output known in every cycle checked. To show that the twin compares the ports, one
-inverter that drives ``m_axi_req_o[27]`` was replaced by a buffer in a copy of
-the netlist: the ``fir`` test then failed on the first cycle after
-reset with a port mismatch, although the test itself makes no access on the
-master port. The copy was run by hand and is not part of a target.
+Both passed at ``make gates`` on the small-build netlist that the synthesis
+rule of ``make synth`` writes for the RTL of ``ce7065b`` (163,095 cells), with
+the testbenches of the same commit. The ``fir`` test ran 28,257 cycles with
+the MAC slot busy in 16,384 of the 16,652 kernel cycles (98.4%) and no error,
+and the reset check saw every control output known in every cycle checked.
+
+To show that the twin compares the ports, one inverter that drives
+``m_axi_req_o[27]`` was replaced by a buffer in a copy of the ``d20d0db``
+netlist. The ``fir`` test then failed on the first cycle after reset with a
+port mismatch, although the test itself makes no access on the master port.
+The copy was run by hand and is not part of a target.
 
 Failing paths
 -------------
