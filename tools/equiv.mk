@@ -43,9 +43,17 @@ define equiv_run
 endef
 
 # Claims of the two jobs
+# At the top the second stage of the reset synchronizer clears every other
+# register. With registers matched freely it has no partner of its own, and the
+# guard against pulses on clocks and clears then stops the first job without an
+# answer (control-hazard), so the guard is off there. In its place a script
+# checks that every clock and clear pin of the netlist is driven from its port,
+# a tie cell or the synchronizer through buffers and inverters alone. The
+# second job keeps the guard for the reset and clock trees of the layout.
 equiv_synth_inputs = "  - ['in/ref.v', 'in/ref.v.boxes']" "  - ['in/net.v', 'in/ref.v.boxes']"
 equiv_synth_claim = "mode: replace" "golden_x: free" "coarse_cells: true" \
-                    "hints: ['$(abspath $(SYNTH_DIR)/$*/stages)']"
+                    "hints: ['$(abspath $(SYNTH_DIR)/$*/stages)']" \
+                    $(if $(filter $(TOP),$(call equiv_top,$*)),"control_rule: off")
 equiv_route_inputs = "  - ['in/syn.v']" "  - ['in/net.v']"
 equiv_route_claim = "mode: strict"
 
@@ -59,6 +67,7 @@ $(EQUIV_DIR)/%/synth/pass: $(SYNTH_DIR)/%/run.ok
 	  $(shell sed -n 's/^parameter /-G/p' $(SYNTH_DIR)/$*/parameters.txt) \
 	  $(addprefix --lib ,$(SYNTH_LIBS)) -o $(@D)/in/ref.v -F $(SYNTH_LIST) > $(@D)/ref.log 2>&1
 	@cp $(SYNTH_DIR)/$*/$(call equiv_top,$*).v $(@D)/in/net.v
+	$(if $(filter $(TOP),$(call equiv_top,$*)),@$(PYTHON) dv/gates/control_pins.py --netlist $(@D)/in/net.v)
 	$(call equiv_job,$(@D),$(call equiv_top,$*),$(equiv_synth_inputs),$(equiv_synth_claim))
 	$(call equiv_run,$(@D),$* synthesis against RTL)
 	@touch $@
