@@ -693,24 +693,89 @@ large block 6 minutes or less.
 Equivalence
 -----------
 
-The figures of this section were measured on the RTL of ``d20d0db``.
+``make equiv`` proves each routed netlist equal to the RTL of its block, with
+the parameters of its layout, in two steps that chain:
 
-``make equiv`` proves each routed netlist equal to a reference written from the
-RTL of its block, with the parameters of its layout. Registers are
-matched freely rather than one to one, and every power-up state of the
-netlist must act as some power-up state of the RTL. Only a proof passes: a
-difference and an undecided proof both fail the target. Macros are compared
-at their pins.
+- The netlist of synthesis is proved against a reference written from the
+  RTL. Registers are matched freely rather than one to one, and every
+  power-up state of the netlist must act as some power-up state of the RTL.
+  The intermediate stages of the synthesis run guide the search.
+- The routed netlist is proved against the netlist of synthesis register by
+  register, from every power-up state. The step first checks that the layout
+  read exactly that netlist.
 
-.. list-table:: Equivalence of the routed netlists, ``make equiv``
+Only a proof passes: a difference and an undecided proof both fail the target.
+Macros are compared at their pins. The first step needs only synthesis, so it
+can run beside the layout.
+
+The checker also guards against pulses on clocks and clears that the RTL
+lacks. At the top of the core the second stage of the reset synchronizer
+clears every other register. With registers matched freely the guard finds no
+partner of its own for it and stops the first step without an answer. This
+was seen on the small build, and on a two-stage synchronizer in front of an
+8-bit accumulator with and without a reset named. For the top the guard is therefore
+off in the first step, and ``dv/gates/control_pins.py`` checks instead that
+every clock pin of the netlist is driven from ``clk_i`` and every clear and
+preset pin from ``rst_ni``, a tie cell or the synchronizer, through buffers
+and inverters alone. The second step keeps the guard, so the clock and reset
+trees that the layout builds are covered by the proof.
+
+The small build whole was proved on the RTL of ``ce7065b`` with the flow of
+``89a4342``, by ``make build/equiv/small/sy_dsp/equiv.ok``. Its layout was run
+by ``make build/pnr/small/sy_dsp/flow.ok`` with the layout flow of the same
+commit. Its second step ran an hour before the first, as
+``make build/equiv/small/sy_dsp/route/pass`` with the same recipe at commit
+``6473eb3``, and was not run again.
+
+.. list-table:: Small build whole, ``make build/equiv/small/sy_dsp/equiv.ok`` on ``ce7065b``
+   :header-rows: 1
+
+   * - Step
+     - Cells
+     - Compare points
+     - Result
+     - Threads
+     - Wall time (s)
+     - CPU time (s)
+   * - synthesis against RTL
+     - 163,095
+     - 1,890
+     - equivalent (exit 0)
+     - 4
+     - 679
+     - 527
+   * - layout against synthesis
+     - 186,822
+     - 61,300
+     - equivalent (exit 0)
+     - 2
+     - 260
+     - 86
+
+The clock and clear check of the same call found 24,419 clock pins on
+``clk_i``, 5,300 clear and preset pins on the synchronizer, 2 on ``rst_ni``
+and 5,302 tied off, and no other driver. Run by hand on the routed netlist it
+found the same counts through the clock tree. A copy of the synthesized
+netlist in which one clear pin was moved to the output of a logic gate failed
+the check. The load average of the machine stood near 60 on its eight cores
+during both steps.
+
+Before the split, the first step alone with the guard on ran for 64 minutes
+with one thread and ended without an answer (exit 2), after the checker had
+refused the stages at the synchronizer and found no relation between the
+registers without them. The single proof from the RTL to the routed netlist
+of ``d20d0db`` had not answered after 36 minutes with four threads.
+
+The large blocks below were proved on the RTL of ``d20d0db`` with the flow of
+``031e541``, in one step from the RTL to the routed netlist, before the split.
+Their times are wall times on the loaded machine, with two threads a proof.
+
+.. list-table:: Large blocks in one step, ``make equiv`` on ``d20d0db``
    :header-rows: 1
 
    * - Block
      - Result
      - Time (s)
-   * - small ``sy_dsp``
-     - not finished
-     - -
    * - large ``sy_dispatch``
      - equivalent (exit 0)
      - 83
@@ -763,10 +828,8 @@ at their pins.
      - equivalent (exit 0)
      - 113
 
-Every large block was proved equal to its RTL. The proof of the small build
-whole ran with four threads and had used 36 minutes of its 60-minute budget
-without an answer when this note was written, so it has not passed. The
-times above are wall times on the loaded machine, with two threads a proof.
+Every large block was proved equal to its RTL of ``d20d0db``. They have not
+been proved on ``ce7065b`` or with the two steps.
 
 Netlist checks
 --------------
