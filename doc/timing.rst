@@ -828,8 +828,12 @@ Their times are wall times on the loaded machine, with two threads a proof.
      - equivalent (exit 0)
      - 113
 
-Every large block was proved equal to its RTL of ``d20d0db``. They have not
-been proved on ``ce7065b`` or with the two steps.
+Every large block was proved equal to its RTL of ``d20d0db``. The two steps
+have since been run on three of them, each by its own target
+(``make build/equiv/large/<unit>/equiv.ok``): ``sy_pred_rf`` and ``sy_salu``
+on the RTL of ``ce7065b`` and ``sy_branch`` on that of ``488bf7a``. Each step
+passed in 10 s or less. The other large blocks have not been proved on
+``ce7065b`` or with the two steps.
 
 Netlist checks
 --------------
