@@ -496,4 +496,72 @@ module tb_axi_master
     traffic_done = 1'b1;
   endtask
 
+  // BACK-TO-BACK FIXED BURSTS
+  // FIXED bursts of full beats of one data word to one 16-byte address. The
+  // next AW is offered while the current burst's beats run, so W stays valid
+  // from the first beat to the last and the slave sets the pace.
+  task automatic fixed_bursts(input logic [31:0] addr, input beat_t data, input int beats,
+                              input int bursts, output int accepted, output int refused,
+                              output resp_e resp, output logic aborted);
+    int unsigned bursts_out;
+    int unsigned bursts_written;
+    int unsigned bursts_done;
+    logic taken;
+    accepted       = 0;
+    refused        = 0;
+    resp           = RESP_OKAY;
+    bursts_out     = 0;
+    bursts_written = 0;
+    bursts_done    = 0;
+    @(posedge clk_i);
+    while (write_lock && rst_ni) @(posedge clk_i);
+    write_lock = 1'b1;
+    fork
+      begin : fixed_aw
+        while (bursts_out < bursts && rst_ni) begin
+          aw_q <= '{id: '0, addr: addr, len: 8'(beats - 1), size: 3'($clog2(BEAT_BYTES)),
+                    burst: BURST_FIXED, lock: 1'b0, cache: 4'b0011, prot: 3'b000};
+          aw_valid_q <= 1'b1;
+          do next_edge(CH_AW, taken); while (!taken && rst_ni);
+          bursts_out++;
+          if (bursts_out > bursts_written + 1 || bursts_out == bursts) begin
+            aw_valid_q <= 1'b0;
+            while (bursts_out > bursts_written + 1 && rst_ni) @(posedge clk_i);
+          end
+        end
+        aw_valid_q <= 1'b0;
+      end
+      begin : fixed_w
+        while (bursts_written < bursts && rst_ni) begin
+          for (int beat = 0; beat < beats && rst_ni; beat++) begin
+            w_q       <= '{data: data, strb: '1, last: beat == beats - 1};
+            w_valid_q <= 1'b1;
+            next_edge(CH_W, taken);
+            while (!taken && rst_ni) begin
+              refused++;
+              next_edge(CH_W, taken);
+            end
+            accepted += int'(taken);
+          end
+          bursts_written++;
+        end
+        w_valid_q <= 1'b0;
+      end
+      begin : fixed_b
+        logic b_taken;
+        b_ready_q <= 1'b1;
+        while (bursts_done < bursts && rst_ni) begin
+          @(negedge clk_i);
+          b_taken = rsp_i.b_valid;
+          if (b_taken && rsp_i.b.resp > resp) resp = rsp_i.b.resp;
+          @(posedge clk_i);
+          if (b_taken && rst_ni) bursts_done++;
+        end
+        b_ready_q <= 1'b0;
+      end
+    join
+    aborted    = !rst_ni;
+    write_lock = 1'b0;
+  endtask
+
 endmodule

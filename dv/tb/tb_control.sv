@@ -63,10 +63,20 @@ module tb_control
     int          seen;
   } rewrite_t;
 
+  typedef struct {
+    logic [31:0] pc;
+    int          count;
+    logic [31:0] addr;
+    int          beats;
+    int          bursts;
+    int          seen;
+  } fixed_t;
+
   // SETTINGS
   raise_t raises[$];
   halt_t halts[$];
   rewrite_t rewrites[$];
+  fixed_t fixed_writes[$];
   logic [31:0] pair_end[MAX_PAIRS];
   logic [31:0] pair_start[MAX_PAIRS];
   int pairs = 0;
@@ -113,6 +123,10 @@ module tb_control
   longint unsigned itcm_busy_from = 0;
   longint unsigned itcm_busy_to = 0;
   logic itcm_busy = 1'b0;
+  logic fixed_on = 1'b0;
+  int fixed_beats;
+  longint unsigned fixed_first;
+  longint unsigned fixed_last;
   logic stepping = 1'b0;
   int step_commits = 0;
   logic [31:0] step_first_pc;
@@ -185,6 +199,17 @@ module tb_control
     return entry;
   endfunction
 
+  function automatic fixed_t parse_fixed(input string text);
+    fixed_t entry;
+    entry = '{default: 0};
+    if ($sscanf(
+        text, "%h:%d:%h:%d:%d", entry.pc, entry.count, entry.addr, entry.beats, entry.bursts
+      ) != 5 || entry.addr % 16 != 0 || entry.beats < 1 || entry.beats > 16) begin
+      fail($sformatf("bad +itcm_fixed entry %s", text));
+    end
+    return entry;
+  endfunction
+
   initial begin
     string text;
     string pieces[$];
@@ -227,6 +252,12 @@ module tb_control
     if ($value$plusargs("itcm_rewrite=%s", text)) begin
       void'(split(text, pieces));
       foreach (pieces[index]) rewrites.push_back(parse_rewrite(pieces[index]));
+    end
+
+    // pc:count:addr:beats:bursts of back-to-back FIXED bursts into the ITCM
+    if ($value$plusargs("itcm_fixed=%s", text)) begin
+      void'(split(text, pieces));
+      foreach (pieces[index]) fixed_writes.push_back(parse_fixed(pieces[index]));
     end
 
     // end:start pairs whose back-edge must not bubble
@@ -308,6 +339,12 @@ module tb_control
     join_none
   endtask
 
+  task automatic start_fixed(input logic [31:0] addr, input int beats, input int bursts);
+    fork
+      fixed_itcm(addr, beats, bursts);
+    join_none
+  endtask
+
   // OBSERVER
   always @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -328,6 +365,11 @@ module tb_control
       end
       if (halted_i && !stepping) check_quiet();
       if (run_i && run_enable_o) run_seen = 1'b1;
+      if (fixed_on && tb_top.s_axi_req.w_valid && tb_top.s_axi_rsp.w_ready) begin
+        if (fixed_beats == 0) fixed_first = cycle;
+        fixed_last = cycle;
+        fixed_beats++;
+      end
     end
   end
 
@@ -526,6 +568,15 @@ module tb_control
         end
       end
     end
+    foreach (fixed_writes[index]) begin
+      if (fixed_writes[index].pc == pc) begin
+        fixed_writes[index].seen++;
+        if (fixed_writes[index].seen == fixed_writes[index].count) begin
+          start_fixed(fixed_writes[index].addr, fixed_writes[index].beats,
+                      fixed_writes[index].bursts);
+        end
+      end
+    end
 
     if (random_from == '0 || pc == random_from) random_armed = 1'b1;
     if (stepping && step_commits == 0) step_first_pc = pc;
@@ -645,6 +696,28 @@ module tb_control
     $display("tb control: ITCM rewrite of %0d bytes at %08h in cycles %0d to %0d", bytes, addr,
              itcm_busy_from, itcm_busy_to);
     if (aborted || resp != RESP_OKAY) fail($sformatf("ITCM rewrite got %s", resp.name()));
+  endtask
+
+  // The beat rewrites the image's own word, so the program does not change.
+  task automatic fixed_itcm(input logic [31:0] addr, input int beats, input int bursts);
+    resp_e resp;
+    logic aborted;
+    int accepted;
+    int refused;
+    itcm_busy      = 1'b1;
+    itcm_busy_from = cycle;
+    fixed_beats    = 0;
+    fixed_on       = 1'b1;
+    dma.fixed_bursts(ITCM_DMA_BASE + addr, tb_top.itcm_words[addr/16], beats, bursts, accepted,
+                     refused, resp, aborted);
+    fixed_on     = 1'b0;
+    itcm_busy_to = cycle;
+    itcm_busy    = 1'b0;
+    $display("tb control: ITCM FIXED writes at %08h in cycles %0d to %0d, %0d beats, %0d refused",
+             addr, fixed_first, fixed_last, fixed_beats, refused);
+    if (fixed_beats != accepted) fail($sformatf("FIXED writes: %0d beats seen, %0d sent",
+                                                fixed_beats, accepted));
+    if (aborted || resp != RESP_OKAY) fail($sformatf("ITCM FIXED bursts got %s", resp.name()));
   endtask
 
   initial begin
