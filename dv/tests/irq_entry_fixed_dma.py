@@ -1,0 +1,113 @@
+from dv.model import isa
+from dv.tests.common import NMI_LINE, Case, emit, finish, irq_script, line_bytes, nops, \
+    pin_cycles, program, sim_lines, trace
+from dv.tests.irq_entry_timing import IRQ_LINE, entry_address
+
+FAR_LINE = 5      # its vector packet branches to a handler elsewhere
+HANDLER = 0x800
+LIMIT = 16        # pin to the handler's first packet in EX1
+BRANCH_EX1 = 4    # a B target enters EX1 4 cycles after the B commits
+ALTERNATION = 1   # fetch loses at most one turn to the DMA on its bank
+BEATS = 16        # longest FIXED burst
+BURSTS = 8
+SPAN = 200        # plain packets in each block, longer than the writes and the entry
+DELAYS = range(0, 24, 3)
+
+
+def build(params):
+    prog = program(params)
+    line = line_bytes(params)
+
+    # vector packets: a plain packet for irq 2 and the NMI, a B for line 5
+    here = prog.addr
+    for which, ret, reg in ((NMI_LINE, isa.retn, 21), (IRQ_LINE, isa.reti, 20)):
+        prog.at(entry_address(params, which))
+        emit(prog, isa.addi(reg, reg, 1))
+        emit(prog, ret())
+        nops(prog, 3)
+    prog.at(entry_address(params, FAR_LINE))
+    emit(prog, isa.b('far_handler'))
+    for _ in range(3):
+        emit(prog, isa.addi(22, 22, 1))
+    prog.at(HANDLER)
+    prog.label('far_handler')
+    emit(prog, isa.addi(23, 23, 1))
+    emit(prog, isa.reti())
+    nops(prog, 3)
+    prog.at(here)
+
+    emit(prog, isa.movk(1, (1 << IRQ_LINE) | (1 << FAR_LINE)))
+    emit(prog, isa.mvc_to('ier', 1))
+    emit(prog, isa.movk(2, 1))
+    emit(prog, isa.mvc_to('csr', 2))
+
+    # Each block starts the writes at its first commit and raises the line a
+    # few cycles later, so that the request is pending while they run.
+    targets = []  # (line raised, ITCM beat written, what)
+    for which in (IRQ_LINE, NMI_LINE):
+        for beat in range(0, line, 16):
+            targets.append((which, entry_address(params, which) + beat, f'vector line +{beat}'))
+    targets.append((FAR_LINE, HANDLER, 'handler line'))
+    blocks = []
+    for which, address, what in targets:
+        for delay in DELAYS:
+            name = f'block_{which}_{address:x}_{delay}'
+            prog.label(name)
+            for _ in range(SPAN):
+                emit(prog, isa.addi(3, 3, 1))
+            blocks.append((name, which, address, what, delay))
+    finish(prog)
+
+    labels = prog.labels
+    script = irq_script(*[(labels[name], 1, which, delay, delay, 0, 0)
+                          for name, which, _, _, delay in blocks])
+    fixed = '+itcm_fixed=' + ','.join(f'{labels[name]:x}:1:{address:x}:{BEATS}:{BURSTS}'
+                                      for name, _, address, _, _ in blocks)
+
+    def sim_check(case_dir, result, params):
+        problems = []
+        windows = []
+        for text in sim_lines(case_dir, 'tb control: ITCM FIXED writes'):
+            fields = text.split()
+            windows.append((int(fields[9]), int(fields[11].rstrip(',')), int(fields[12])))
+        if len(windows) != len(blocks):
+            problems.append(f'{len(windows)} FIXED write runs for {len(blocks)} blocks')
+        for low, high, beats in windows:
+            if beats != BEATS * BURSTS:
+                problems.append(f'FIXED writes in cycles {low} to {high} wrote {beats} beats')
+        events = trace(case_dir)
+        pins = pin_cycles(case_dir)
+        if len(pins) != len(blocks):
+            problems.append(f'{len(pins)} raises for {len(blocks)} blocks')
+        handler = labels['far_handler']
+        for index, (cycle, kind, which, resume) in enumerate(events):
+            if kind != 'take':
+                continue
+            pin = max((at for line_id, at in pins if line_id == which and at <= cycle),
+                      default=None)
+            commits = [(at, pc) for at, what, _, pc in events[index + 1:index + 12]
+                       if what == 'commit']
+            if pin is None or not commits or commits[0][1] != entry_address(params, which):
+                problems.append(f'line {which} taken at cycle {cycle}: pin {pin}, '
+                                f'next {commits[:1]}')
+                continue
+            during = [w for w in windows if w[0] <= pin + 2 <= w[1]]
+            if not during:
+                problems.append(f'line {which} raised at cycle {pin} outside the FIXED writes')
+            latency = commits[0][0] - pin
+            if latency > LIMIT:
+                problems.append(f'line {which} raised at cycle {pin}, before {resume:08x}: the '
+                                f'handler entered EX1 after {latency} cycles, the limit is {LIMIT}')
+            if which == FAR_LINE:
+                landed = [at for at, pc in commits if pc == handler]
+                bound = commits[0][0] + BRANCH_EX1 + ALTERNATION
+                if len(commits) < 5 or commits[4][1] != handler or not landed:
+                    problems.append(f'line {which} at cycle {cycle}: the vector B did not land '
+                                    f'on {handler:08x}')
+                elif landed[0] > bound:
+                    problems.append(f'line {which} at cycle {cycle}: the vector B committed in '
+                                    f'{commits[0][0]} and its target in {landed[0]}, bound {bound}')
+        return problems
+
+    return Case(prog, interrupts=True, sim_check=sim_check,
+                plusargs=[script, fixed, '+commit_trace', '+ack_check', '+irq_wait_max=3000'])
