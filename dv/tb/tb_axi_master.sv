@@ -42,6 +42,8 @@ module tb_axi_master
   logic read_lock = 1'b0;
   logic traffic_stop = 1'b0;
   logic traffic_done = 1'b1;
+  logic fixed_active = 1'b0;  // fixed_bursts owns the write channels
+  logic [31:0] fixed_addr;
 
   initial begin
     aw_q       = '0;
@@ -501,21 +503,22 @@ module tb_axi_master
   // next AW is offered while the current burst's beats run, so W stays valid
   // from the first beat to the last and the slave sets the pace.
   task automatic fixed_bursts(input logic [31:0] addr, input beat_t data, input int beats,
-                              input int bursts, output int accepted, output int refused,
-                              output resp_e resp, output logic aborted);
+                              input int bursts, output int accepted, output resp_e resp,
+                              output logic aborted);
     int unsigned bursts_out;
     int unsigned bursts_written;
     int unsigned bursts_done;
     logic taken;
     accepted       = 0;
-    refused        = 0;
     resp           = RESP_OKAY;
     bursts_out     = 0;
     bursts_written = 0;
     bursts_done    = 0;
     @(posedge clk_i);
     while (write_lock && rst_ni) @(posedge clk_i);
-    write_lock = 1'b1;
+    write_lock   = 1'b1;
+    fixed_active = 1'b1;
+    fixed_addr   = addr;
     fork
       begin : fixed_aw
         while (bursts_out < bursts && rst_ni) begin
@@ -536,11 +539,7 @@ module tb_axi_master
           for (int beat = 0; beat < beats && rst_ni; beat++) begin
             w_q       <= '{data: data, strb: '1, last: beat == beats - 1};
             w_valid_q <= 1'b1;
-            next_edge(CH_W, taken);
-            while (!taken && rst_ni) begin
-              refused++;
-              next_edge(CH_W, taken);
-            end
+            do next_edge(CH_W, taken); while (!taken && rst_ni);
             accepted += int'(taken);
           end
           bursts_written++;
@@ -560,8 +559,9 @@ module tb_axi_master
         b_ready_q <= 1'b0;
       end
     join
-    aborted    = !rst_ni;
-    write_lock = 1'b0;
+    aborted      = !rst_ni;
+    fixed_active = 1'b0;
+    write_lock   = 1'b0;
   endtask
 
 endmodule

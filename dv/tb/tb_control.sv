@@ -123,7 +123,7 @@ module tb_control
   longint unsigned itcm_busy_from = 0;
   longint unsigned itcm_busy_to = 0;
   logic itcm_busy = 1'b0;
-  logic fixed_on = 1'b0;
+  logic fixed_seen = 1'b0;
   int fixed_beats;
   longint unsigned fixed_first;
   longint unsigned fixed_last;
@@ -365,11 +365,7 @@ module tb_control
       end
       if (halted_i && !stepping) check_quiet();
       if (run_i && run_enable_o) run_seen = 1'b1;
-      if (fixed_on && tb_top.s_axi_req.w_valid && tb_top.s_axi_rsp.w_ready) begin
-        if (fixed_beats == 0) fixed_first = cycle;
-        fixed_last = cycle;
-        fixed_beats++;
-      end
+      observe_fixed();
     end
   end
 
@@ -411,6 +407,21 @@ module tb_control
       end
     end
   endtask
+
+  // W beats of each run of back-to-back FIXED bursts, for the cycles they span
+  function automatic void observe_fixed();
+    if (dma.fixed_active && !fixed_seen) fixed_beats = 0;
+    if (dma.fixed_active && tb_top.s_axi_req.w_valid && tb_top.s_axi_rsp.w_ready) begin
+      if (fixed_beats == 0) fixed_first = cycle;
+      fixed_last = cycle;
+      fixed_beats++;
+    end
+    if (!dma.fixed_active && fixed_seen) begin
+      $display("tb control: ITCM FIXED writes at %08h in cycles %0d to %0d, %0d beats",
+               dma.fixed_addr - ITCM_DMA_BASE, fixed_first, fixed_last, fixed_beats);
+    end
+    fixed_seen = dma.fixed_active;
+  endfunction
 
   function automatic void trace_events();
     if (dut.trc_irq_valid) begin
@@ -703,20 +714,14 @@ module tb_control
     resp_e resp;
     logic aborted;
     int accepted;
-    int refused;
     itcm_busy      = 1'b1;
     itcm_busy_from = cycle;
-    fixed_beats    = 0;
-    fixed_on       = 1'b1;
     dma.fixed_bursts(ITCM_DMA_BASE + addr, tb_top.itcm_words[addr/16], beats, bursts, accepted,
-                     refused, resp, aborted);
-    fixed_on     = 1'b0;
+                     resp, aborted);
     itcm_busy_to = cycle;
     itcm_busy    = 1'b0;
-    $display("tb control: ITCM FIXED writes at %08h in cycles %0d to %0d, %0d beats, %0d refused",
-             addr, fixed_first, fixed_last, fixed_beats, refused);
-    if (fixed_beats != accepted) fail($sformatf("FIXED writes: %0d beats seen, %0d sent",
-                                                fixed_beats, accepted));
+    if (accepted != beats * bursts) fail($sformatf("FIXED writes at %08h: %0d of %0d beats",
+                                                   addr, accepted, beats * bursts));
     if (aborted || resp != RESP_OKAY) fail($sformatf("ITCM FIXED bursts got %s", resp.name()));
   endtask
 
