@@ -1,0 +1,121 @@
+from dv.model import isa
+from dv.tests.common import Case, const, emit, finish, irq_script, line_bytes, nops, pin_cycles, \
+    program, sim_lines, trace
+
+IRQ_LINE = 0
+BANK = 5
+LOAD_BASE = 0x4000
+STREAM_BASE = 0x6000
+SECOND_TABLE = 0x400
+LIMIT = 16  # pin to the handler's first packet in EX1
+DELAYS = range(4)  # from the commit two packets ahead of the branch
+TARGET_RUN = 90    # plain packets after each target, so that the blocks stay apart
+
+
+def build(params):
+    prog = program(params)
+    line = line_bytes(params)
+    width = params['dtcm_bank_w'] // 8
+    row = width * params['dtcm_banks']
+    first_entry = (IRQ_LINE + 1) * line
+    second_entry = SECOND_TABLE + first_entry
+
+    # The handler of the second table puts ISTP back to the first.
+    here = prog.addr
+    prog.at(first_entry)
+    emit(prog, isa.addi(20, 20, 1))
+    emit(prog, isa.reti())
+    nops(prog, 3)
+    prog.at(second_entry)
+    emit(prog, isa.addi(21, 21, 1))
+    emit(prog, isa.mvc_to('istp', 30))
+    emit(prog, isa.reti())
+    nops(prog, 3)
+    prog.at(here)
+
+    const(prog, 12, LOAD_BASE + BANK * width)
+    const(prog, 15, LOAD_BASE + BANK * width + row)
+    emit(prog, isa.movk(30, 0))
+    emit(prog, isa.movk(31, SECOND_TABLE))
+    emit(prog, isa.movk(1, 1 << IRQ_LINE))
+    emit(prog, isa.mvc_to('ier', 1))
+    emit(prog, isa.movk(2, 1))
+    emit(prog, isa.mvc_to('csr', 2))
+
+    # A taken B whose delay packets store bytes into the bank that the DMA
+    # streams narrow writes into, with the move to ISTP in delay packet 1, 2
+    # or 3. Each byte store, from the packet before the branch on, leaves a
+    # merge cycle, after which the DMA takes its turn with a merge cycle of its
+    # own, so the next store waits 3 cycles. The line rises
+    # about as the branch commits, so that the request is prioritized in the
+    # shadow, and the FIXED writes of a contended block hit the second table.
+    blocks = []
+    for slot in (1, 2, 3):
+        for waits in (False, True):
+            for contended in (False, True):
+                for delay in DELAYS:
+                    name = f'branch_{slot}_{int(waits)}_{int(contended)}_{delay}'
+                    target = f'{name}_target'
+                    prog.label(f'{name}_raise')
+                    emit(prog, isa.addi(4, 4, 1))
+                    emit(prog, isa.addi(4, 4, 1), *([isa.st(7, 15, 1, size=0)] if waits else []))
+                    prog.label(name)
+                    loads = [isa.st(4, 12, 0, size=0), isa.st(5, 15, 0, size=0),
+                             isa.st(6, 12, 1, size=0)] if waits else [None, None, None]
+                    delay_ops = [[isa.addi(5, 5, 1)], [isa.addi(6, 6, 1)], [isa.addi(7, 7, 1)]]
+                    for k in (1, 2):
+                        if loads[k]:
+                            delay_ops[k - 1].append(loads[k])
+                    delay_ops[slot - 1].append(isa.mvc_to('istp', 31))
+                    emit(prog, isa.b(target), *[op for op in loads[:1] if op])
+                    for ops in delay_ops:
+                        emit(prog, *ops)
+                    emit(prog, isa.addi(8, 8, 1))  # skipped
+                    prog.label(target)
+                    for _ in range(TARGET_RUN):
+                        emit(prog, isa.addi(9, 9, 1))
+                    blocks.append((name, contended, delay))
+    finish(prog)
+
+    labels = prog.labels
+    script = irq_script(*[(labels[f'{name}_raise'], 1, IRQ_LINE, delay, delay, 0, 0)
+                          for name, _, delay in blocks])
+    fixed = '+itcm_fixed=' + ','.join(f'{labels[name]:x}:1:{second_entry:x}:16:2'
+                                      for name, contended, _ in blocks if contended)
+    stream = f'+dma_stream={STREAM_BASE + BANK * width:x}:0:16'
+
+    def sim_check(case_dir, result, params):
+        events = trace(case_dir)
+        pins = pin_cycles(case_dir)
+        problems = []
+        if len(pins) != len(blocks):
+            problems.append(f'{len(pins)} raises for {len(blocks)} blocks')
+        windows = [(int(text.split()[9]), int(text.split()[11].rstrip(',')))
+                   for text in sim_lines(case_dir, 'tb control: ITCM FIXED writes')]
+        if len(windows) != len(blocks) // 2:
+            problems.append(f'{len(windows)} FIXED write runs for {len(blocks) // 2} blocks')
+        takes = 0
+        for index, (cycle, kind, which, resume) in enumerate(events):
+            if kind != 'take':
+                continue
+            takes += 1
+            pin = max((at for line_id, at in pins if line_id == which and at <= cycle),
+                      default=None)
+            first = next(((at, pc) for at, what, _, pc in events[index + 1:] if what == 'commit'),
+                         None)
+            if pin is None or first is None or first[1] not in (first_entry, second_entry):
+                problems.append(f'take at cycle {cycle}: pin {pin}, next {first}')
+                continue
+            if first[0] - pin > LIMIT:
+                during = any(low <= first[0] and pin <= high for low, high in windows)
+                problems.append(f'line {which} raised at cycle {pin}, before {resume:08x}'
+                                f'{", during FIXED writes" if during else ""}: the handler at '
+                                f'{first[1]:08x} entered EX1 after {first[0] - pin} cycles, '
+                                f'the limit is {LIMIT}')
+        if takes != len(blocks):
+            problems.append(f'{takes} entries for {len(blocks)} raises')
+        return problems
+
+    return Case(prog, interrupts=True, sim_check=sim_check,
+                plusargs=[script, fixed, stream, '+commit_trace', '+ack_check',
+                          '+irq_wait_max=3000'])
