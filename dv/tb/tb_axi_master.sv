@@ -499,12 +499,12 @@ module tb_axi_master
   endtask
 
   // BACK-TO-BACK FIXED BURSTS
-  // FIXED bursts of full beats of one data word to one 16-byte address. The
-  // next AW is offered while the current burst's beats run, so W stays valid
-  // from the first beat to the last and the slave sets the pace.
-  task automatic fixed_bursts(input logic [31:0] addr, input beat_t data, input int beats,
-                              input int bursts, output int accepted, output resp_e resp,
-                              output logic aborted);
+  // FIXED bursts of beats of 2**size bytes, all with one data word, to one
+  // address. The next AW is offered while the current burst's beats run, so W
+  // stays valid from the first beat to the last and the slave sets the pace.
+  task automatic fixed_bursts(input logic [31:0] addr, input int size, input beat_t data,
+                              input int beats, input int bursts, output int accepted,
+                              output resp_e resp, output logic aborted);
     int unsigned bursts_out;
     int unsigned bursts_written;
     int unsigned bursts_done;
@@ -522,8 +522,8 @@ module tb_axi_master
     fork
       begin : fixed_aw
         while (bursts_out < bursts && rst_ni) begin
-          aw_q <= '{id: '0, addr: addr, len: 8'(beats - 1), size: 3'($clog2(BEAT_BYTES)),
-                    burst: BURST_FIXED, lock: 1'b0, cache: 4'b0011, prot: 3'b000};
+          aw_q <= '{id: '0, addr: addr, len: 8'(beats - 1), size: 3'(size), burst: BURST_FIXED,
+                    lock: 1'b0, cache: 4'b0011, prot: 3'b000};
           aw_valid_q <= 1'b1;
           do next_edge(CH_AW, taken); while (!taken && rst_ni);
           bursts_out++;
@@ -537,7 +537,7 @@ module tb_axi_master
       begin : fixed_w
         while (bursts_written < bursts && rst_ni) begin
           for (int beat = 0; beat < beats && rst_ni; beat++) begin
-            w_q       <= '{data: data, strb: '1, last: beat == beats - 1};
+            w_q       <= '{data: data, strb: beat_lanes(addr, size), last: beat == beats - 1};
             w_valid_q <= 1'b1;
             do next_edge(CH_W, taken); while (!taken && rst_ni);
             accepted += int'(taken);

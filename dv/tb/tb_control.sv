@@ -67,6 +67,7 @@ module tb_control
     logic [31:0] pc;
     int          count;
     logic [31:0] addr;
+    int          size;
     int          beats;
     int          bursts;
     int          seen;
@@ -202,9 +203,18 @@ module tb_control
   function automatic fixed_t parse_fixed(input string text);
     fixed_t entry;
     entry = '{default: 0};
+    entry.size = 4;
     if ($sscanf(
-        text, "%h:%d:%h:%d:%d", entry.pc, entry.count, entry.addr, entry.beats, entry.bursts
-      ) != 5 || entry.addr % 16 != 0 || entry.beats < 1 || entry.beats > 16) begin
+        text,
+        "%h:%d:%h:%d:%d:%d",
+        entry.pc,
+        entry.count,
+        entry.addr,
+        entry.beats,
+        entry.bursts,
+        entry.size
+      ) < 5 || entry.size > 4 || entry.addr % (1 << entry.size) != 0 || entry.beats < 1
+        || entry.beats > 16) begin
       fail($sformatf("bad +itcm_fixed entry %s", text));
     end
     return entry;
@@ -254,7 +264,7 @@ module tb_control
       foreach (pieces[index]) rewrites.push_back(parse_rewrite(pieces[index]));
     end
 
-    // pc:count:addr:beats:bursts of back-to-back FIXED bursts into the ITCM
+    // pc:count:addr:beats:bursts[:size] of back-to-back FIXED bursts into the ITCM
     if ($value$plusargs("itcm_fixed=%s", text)) begin
       void'(split(text, pieces));
       foreach (pieces[index]) fixed_writes.push_back(parse_fixed(pieces[index]));
@@ -339,9 +349,10 @@ module tb_control
     join_none
   endtask
 
-  task automatic start_fixed(input logic [31:0] addr, input int beats, input int bursts);
+  task automatic start_fixed(input logic [31:0] addr, input int size, input int beats,
+                             input int bursts);
     fork
-      fixed_itcm(addr, beats, bursts);
+      fixed_itcm(addr, size, beats, bursts);
     join_none
   endtask
 
@@ -583,8 +594,8 @@ module tb_control
       if (fixed_writes[index].pc == pc) begin
         fixed_writes[index].seen++;
         if (fixed_writes[index].seen == fixed_writes[index].count) begin
-          start_fixed(fixed_writes[index].addr, fixed_writes[index].beats,
-                      fixed_writes[index].bursts);
+          start_fixed(fixed_writes[index].addr, fixed_writes[index].size,
+                      fixed_writes[index].beats, fixed_writes[index].bursts);
         end
       end
     end
@@ -710,14 +721,15 @@ module tb_control
   endtask
 
   // The beat rewrites the image's own word, so the program does not change.
-  task automatic fixed_itcm(input logic [31:0] addr, input int beats, input int bursts);
+  task automatic fixed_itcm(input logic [31:0] addr, input int size, input int beats,
+                            input int bursts);
     resp_e resp;
     logic aborted;
     int accepted;
     itcm_busy      = 1'b1;
     itcm_busy_from = cycle;
-    dma.fixed_bursts(ITCM_DMA_BASE + addr, tb_top.itcm_words[addr/16], beats, bursts, accepted,
-                     resp, aborted);
+    dma.fixed_bursts(ITCM_DMA_BASE + addr, size, tb_top.itcm_words[addr/16], beats, bursts,
+                     accepted, resp, aborted);
     itcm_busy_to = cycle;
     itcm_busy    = 1'b0;
     if (accepted != beats * bursts) fail($sformatf("FIXED writes at %08h: %0d of %0d beats",
