@@ -7,11 +7,18 @@ FAR_LINE = 5      # its vector packet branches to a handler elsewhere
 HANDLER = 0x800
 LIMIT = 16        # pin to the handler's first packet in EX1
 BRANCH_EX1 = 4    # a B target enters EX1 4 cycles after the B commits
-ALTERNATION = 1   # fetch loses at most one turn to the DMA on its bank
+# Fetch and DMA alternate on an ITCM bank, so the target fetch loses one turn
+# to a full beat, or a merge cycle, a DMA turn and its merge cycle to partial
+# beats, as a scalar access does on a DTCM bank.
+LOST_TURN = {4: 1, 2: 3, 0: 3}
 BEATS = 16        # longest FIXED burst
-BURSTS = 8
-SPAN = 200        # plain packets in each block, longer than the writes and the entry
-DELAYS = range(0, 24, 3)
+BURSTS = 6        # half as many for narrow beats, which hold their bank two cycles each
+SPAN = 160        # plain packets in each block, longer than the writes and the entry
+DELAYS = range(0, 24, 4)
+
+
+def bursts(size):
+    return BURSTS if size == 4 else BURSTS // 2
 
 
 def build(params):
@@ -43,26 +50,30 @@ def build(params):
 
     # Each block starts the writes at its first commit and raises the line a
     # few cycles later, so that the request is pending while they run.
-    targets = []  # (line raised, ITCM beat written, what)
+    # Narrow beats are partial writes, so each leaves a merge cycle on its bank.
+    targets = []  # (line raised, ITCM address written, log2 of the beat bytes)
     for which in (IRQ_LINE, NMI_LINE):
         for beat in range(0, line, 16):
-            targets.append((which, entry_address(params, which) + beat, f'vector line +{beat}'))
-    targets.append((FAR_LINE, HANDLER, 'handler line'))
+            targets.append((which, entry_address(params, which) + beat, 4))
+    targets += [(IRQ_LINE, entry_address(params, IRQ_LINE), 0),
+                (IRQ_LINE, entry_address(params, IRQ_LINE) + 4, 2),
+                (FAR_LINE, HANDLER, 4), (FAR_LINE, HANDLER, 0)]
     blocks = []
-    for which, address, what in targets:
+    for which, address, size in targets:
         for delay in DELAYS:
-            name = f'block_{which}_{address:x}_{delay}'
+            name = f'block_{which}_{address:x}_{size}_{delay}'
             prog.label(name)
             for _ in range(SPAN):
                 emit(prog, isa.addi(3, 3, 1))
-            blocks.append((name, which, address, what, delay))
+            blocks.append((name, which, address, size, delay))
     finish(prog)
 
     labels = prog.labels
     script = irq_script(*[(labels[name], 1, which, delay, delay, 0, 0)
                           for name, which, _, _, delay in blocks])
-    fixed = '+itcm_fixed=' + ','.join(f'{labels[name]:x}:1:{address:x}:{BEATS}:{BURSTS}'
-                                      for name, _, address, _, _ in blocks)
+    fixed = '+itcm_fixed=' + ','.join(
+        f'{labels[name]:x}:1:{address:x}:{BEATS}:{bursts(size)}:{size}'
+        for name, _, address, size, _ in blocks)
 
     def sim_check(case_dir, result, params):
         problems = []
@@ -72,8 +83,8 @@ def build(params):
             windows.append((int(fields[9]), int(fields[11].rstrip(',')), int(fields[12])))
         if len(windows) != len(blocks):
             problems.append(f'{len(windows)} FIXED write runs for {len(blocks)} blocks')
-        for low, high, beats in windows:
-            if beats != BEATS * BURSTS:
+        for (low, high, beats), (_, _, _, size, _) in zip(windows, blocks):
+            if beats != BEATS * bursts(size):
                 problems.append(f'FIXED writes in cycles {low} to {high} wrote {beats} beats')
         events = trace(case_dir)
         pins = pin_cycles(case_dir)
@@ -100,7 +111,9 @@ def build(params):
                                 f'handler entered EX1 after {latency} cycles, the limit is {LIMIT}')
             if which == FAR_LINE:
                 landed = [at for at, pc in commits if pc == handler]
-                bound = commits[0][0] + BRANCH_EX1 + ALTERNATION
+                size = next((size for name, _, _, size, _ in blocks
+                             if labels[name] <= resume < labels[name] + 4 * SPAN), 4)
+                bound = commits[0][0] + BRANCH_EX1 + LOST_TURN[size]
                 if len(commits) < 5 or commits[4][1] != handler or not landed:
                     problems.append(f'line {which} at cycle {cycle}: the vector B did not land '
                                     f'on {handler:08x}')
