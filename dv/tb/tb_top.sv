@@ -237,12 +237,32 @@ module tb_top
     end
   endtask
 
+  // +itcm_old=addr:word,... loads other words than the image at those
+  // addresses, for tests in which the DMA later writes the image's words.
   task automatic load_images();
     logic [7:0] image[$];
     resp_e resp;
     logic aborted;
+    string text;
     foreach (itcm_words[index]) begin
       for (int lane = 0; lane < BEAT_BYTES; lane++) image.push_back(itcm_words[index][8*lane+:8]);
+    end
+    if ($value$plusargs("itcm_old=%s", text)) begin
+      int from;
+      from = 0;
+      for (int index = 0; index <= text.len(); index++) begin
+        if (index == text.len() || text[index] == ",") begin
+          logic [31:0] addr;
+          logic [31:0] word;
+          if ($sscanf(text.substr(from, index - 1), "%h:%h", addr, word) != 2 || addr % 4 != 0
+              || addr >= ITCM_BYTES) begin
+            fail($sformatf("bad +itcm_old entry %s", text.substr(from, index - 1)));
+          end else begin
+            for (int lane = 0; lane < 4; lane++) image[addr+lane] = word[8*lane+:8];
+          end
+          from = index + 1;
+        end
+      end
     end
     dma.write_bytes(ITCM_DMA_BASE, image, 1 + $urandom % 64, resp, aborted);
     if (aborted || resp != RESP_OKAY) fail($sformatf("ITCM load: %s", aborted ? "reset" : resp.name()));
