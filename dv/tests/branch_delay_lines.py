@@ -4,7 +4,7 @@ from dv.tests.common import SCRATCH_V, Case, align, const, emit, finish, line_by
 
 VECTOR_BASE = 0x5000
 FAR = 0x400
-B_EX1 = 4   # a fetched B target enters EX1 4 cycles after the B commits
+B_EX1 = 4   # a fetched B target enters EX1 4 cycles after the B commits (architecture, Commit)
 
 
 def build(params):
@@ -123,7 +123,8 @@ def build(params):
 
         # The chained branch enters EX1 4 cycles after the first. It commits in
         # that cycle when its delay packets lie in the two lines that F0
-        # requested for it, and at most one fetch later otherwise.
+        # requested for it (architecture, Pipeline), and at most one fetch
+        # later otherwise.
         for name, second, needed in chains:
             indices = where.get(labels[name], [])
             if len(indices) != 1:

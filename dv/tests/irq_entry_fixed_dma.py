@@ -5,11 +5,11 @@ from dv.tests.irq_entry_timing import IRQ_LINE, entry_address
 
 FAR_LINE = 5      # its vector packet branches to a handler elsewhere
 HANDLER = 0x800
-LIMIT = 16        # pin to the handler's first packet in EX1
-BRANCH_EX1 = 4    # a B target enters EX1 4 cycles after the B commits
+LIMIT = 16        # pin to the handler's first packet in EX1 (interface, Interrupts)
+BRANCH_EX1 = 4    # a B target enters EX1 4 cycles after the B commits (architecture, Commit)
 # Fetch and DMA alternate on an ITCM bank, so the target fetch loses one turn
 # to a full beat, or a merge cycle, a DMA turn and its merge cycle to partial
-# beats, as a scalar access does on a DTCM bank.
+# beats, as a scalar access does on a DTCM bank (interface, Where requests meet).
 LOST_TURN = {4: 1, 2: 3, 0: 3}
 BEATS = 16        # longest FIXED burst
 BURSTS = 6        # half as many for narrow beats, which hold their bank two cycles each

@@ -7,7 +7,7 @@ BANK = 5
 LOAD_BASE = 0x4000
 STREAM_BASE = 0x6000
 SECOND_TABLE = 0x400
-LIMIT = 16  # pin to the handler's first packet in EX1
+LIMIT = 16  # pin to the handler's first packet in EX1 (interface, Interrupts)
 DELAYS = range(4)  # from the commit two packets ahead of the branch
 TARGET_RUN = 90    # plain packets after each target, so that the blocks stay apart
 

@@ -83,7 +83,8 @@ def build(params):
             prog.label(f'{name}_exit')
             packet(0)
             emit(prog, isa.addi(9, 9, 1))
-            edges += [(f'{name}_inner_end', f'{name}_inner'), (f'{name}_outer_end', f'{name}_outer')]
+            edges += [(f'{name}_inner_end', f'{name}_inner'),
+                      (f'{name}_outer_end', f'{name}_outer')]
             exits += [(f'{name}_inner_end', f'{name}_tail'), (f'{name}_outer_end', f'{name}_exit')]
             raises.append((f'{name}_inner_end', late))
     finish(prog)

@@ -4,8 +4,10 @@ from dv.tests.common import SCRATCH_V, Case, align, const, emit, finish, line_by
 
 VECTOR_BASE = 0x5000
 RUN = 6          # packets after each target, each committed one cycle after the one before
-B_EX1 = 4        # a fetched B target enters EX1 4 cycles after the B commits
-BR_EX1 = 5       # and a BR target 5, after one empty EX1 cycle
+# A fetched B target enters EX1 4 cycles after the B commits, and a BR target
+# 5, after one empty EX1 cycle (architecture, Commit).
+B_EX1 = 4
+BR_EX1 = 5
 FAR = 0x400      # far enough that no fetch line of the target is held when the branch commits
 MAIN = 0x5000    # the branches, with the backward targets between the boot address and here
 
