@@ -64,6 +64,7 @@ module tb_control
   } rewrite_t;
 
   typedef struct {
+    logic        dtcm;
     logic [31:0] pc;
     int          count;
     logic [31:0] addr;
@@ -200,9 +201,10 @@ module tb_control
     return entry;
   endfunction
 
-  function automatic fixed_t parse_fixed(input string text);
+  function automatic fixed_t parse_fixed(input string text, input logic dtcm);
     fixed_t entry;
     entry = '{default: 0};
+    entry.dtcm = dtcm;
     entry.size = 4;
     if ($sscanf(
         text,
@@ -215,7 +217,7 @@ module tb_control
         entry.size
       ) < 5 || entry.size > 4 || entry.addr % (1 << entry.size) != 0 || entry.beats < 1
         || entry.beats > 16) begin
-      fail($sformatf("bad +itcm_fixed entry %s", text));
+      fail($sformatf("bad FIXED write entry %s", text));
     end
     return entry;
   endfunction
@@ -264,10 +266,15 @@ module tb_control
       foreach (pieces[index]) rewrites.push_back(parse_rewrite(pieces[index]));
     end
 
-    // pc:count:addr:beats:bursts[:size] of back-to-back FIXED bursts into the ITCM
+    // pc:count:addr:beats:bursts[:size] of back-to-back FIXED bursts into the
+    // ITCM or the DTCM, addresses counted from the start of each
     if ($value$plusargs("itcm_fixed=%s", text)) begin
       void'(split(text, pieces));
-      foreach (pieces[index]) fixed_writes.push_back(parse_fixed(pieces[index]));
+      foreach (pieces[index]) fixed_writes.push_back(parse_fixed(pieces[index], 1'b0));
+    end
+    if ($value$plusargs("dtcm_fixed=%s", text)) begin
+      void'(split(text, pieces));
+      foreach (pieces[index]) fixed_writes.push_back(parse_fixed(pieces[index], 1'b1));
     end
 
     // end:start pairs whose back-edge must not bubble
@@ -349,10 +356,10 @@ module tb_control
     join_none
   endtask
 
-  task automatic start_fixed(input logic [31:0] addr, input int size, input int beats,
-                             input int bursts);
+  task automatic start_fixed(input logic dtcm, input logic [31:0] addr, input int size,
+                             input int beats, input int bursts);
     fork
-      fixed_itcm(addr, size, beats, bursts);
+      fixed_write(dtcm, addr, size, beats, bursts);
     join_none
   endtask
 
@@ -428,8 +435,11 @@ module tb_control
       fixed_beats++;
     end
     if (!dma.fixed_active && fixed_seen) begin
-      $display("tb control: ITCM FIXED writes at %08h in cycles %0d to %0d, %0d beats",
-               dma.fixed_addr - ITCM_DMA_BASE, fixed_first, fixed_last, fixed_beats);
+      $display("tb control: %s FIXED writes at %08h in cycles %0d to %0d, %0d beats",
+               dma.fixed_addr >= ITCM_DMA_BASE ? "ITCM" : "DTCM",
+               dma.fixed_addr >= ITCM_DMA_BASE ? dma.fixed_addr - ITCM_DMA_BASE
+                                               : dma.fixed_addr - DTCM_BASE,
+               fixed_first, fixed_last, fixed_beats);
     end
     fixed_seen = dma.fixed_active;
   endfunction
@@ -594,8 +604,9 @@ module tb_control
       if (fixed_writes[index].pc == pc) begin
         fixed_writes[index].seen++;
         if (fixed_writes[index].seen == fixed_writes[index].count) begin
-          start_fixed(fixed_writes[index].addr, fixed_writes[index].size,
-                      fixed_writes[index].beats, fixed_writes[index].bursts);
+          start_fixed(fixed_writes[index].dtcm, fixed_writes[index].addr,
+                      fixed_writes[index].size, fixed_writes[index].beats,
+                      fixed_writes[index].bursts);
         end
       end
     end
@@ -721,20 +732,26 @@ module tb_control
   endtask
 
   // The beat rewrites the image's own word, so the program does not change.
-  task automatic fixed_itcm(input logic [31:0] addr, input int size, input int beats,
-                            input int bursts);
+  task automatic fixed_write(input logic dtcm, input logic [31:0] addr, input int size,
+                             input int beats, input int bursts);
     resp_e resp;
     logic aborted;
     int accepted;
-    itcm_busy      = 1'b1;
-    itcm_busy_from = cycle;
-    dma.fixed_bursts(ITCM_DMA_BASE + addr, size, tb_top.itcm_words[addr/16], beats, bursts,
-                     accepted, resp, aborted);
-    itcm_busy_to = cycle;
-    itcm_busy    = 1'b0;
+    if (!dtcm) begin
+      itcm_busy      = 1'b1;
+      itcm_busy_from = cycle;
+    end
+    dma.fixed_bursts(dtcm ? DTCM_BASE + addr : ITCM_DMA_BASE + addr, size,
+                     dtcm ? tb_top.dtcm_words[addr/16] : tb_top.itcm_words[addr/16], beats,
+                     bursts, accepted, resp, aborted);
+    if (!dtcm) begin
+      itcm_busy_to = cycle;
+      itcm_busy    = 1'b0;
+    end
     if (accepted != beats * bursts) fail($sformatf("FIXED writes at %08h: %0d of %0d beats",
                                                    addr, accepted, beats * bursts));
-    if (aborted || resp != RESP_OKAY) fail($sformatf("ITCM FIXED bursts got %s", resp.name()));
+    if (aborted || resp != RESP_OKAY) fail($sformatf("FIXED writes at %08h got %s", addr,
+                                                     resp.name()));
   endtask
 
   initial begin
