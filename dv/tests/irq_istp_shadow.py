@@ -8,8 +8,10 @@ LOAD_BASE = 0x4000
 STREAM_BASE = 0x6000
 SECOND_TABLE = 0x400
 LIMIT = 16  # pin to the handler's first packet in EX1 (interface, Interrupts)
-DELAYS = range(4)  # from the commit two packets ahead of the branch
-TARGET_RUN = 90    # plain packets after each target, so that the blocks stay apart
+DELAYS = {False: (0, 2), True: range(6)}  # raise delays, from two packets ahead of the branch
+LEAD = 8          # packets from the start of the DMA writes to the raising packet
+BURSTS = 2        # of 16 byte beats, which outlast the branch shadow
+TARGET_RUN = 90   # plain packets after each target, so that the blocks stay apart
 
 
 def build(params):
@@ -42,47 +44,49 @@ def build(params):
     emit(prog, isa.movk(2, 1))
     emit(prog, isa.mvc_to('csr', 2))
 
-    # A taken B whose delay packets store bytes into the bank that the DMA
-    # streams narrow writes into, with the move to ISTP in delay packet 1, 2
-    # or 3. Each byte store, from the packet before the branch on, leaves a
-    # merge cycle, after which the DMA takes its turn with a merge cycle of its
-    # own, so the next store waits 3 cycles. The line rises
-    # about as the branch commits, so that the request is prioritized in the
-    # shadow, and the FIXED writes of a contended block hit the second table.
+    # A taken B whose delay packets store bytes into bank 5, with the move to
+    # ISTP in delay packet 1, 2 or 3. The DMA writes bytes into the same bank
+    # one beat a cycle from a few packets ahead. Each byte store, from the
+    # packet before the branch on, leaves a merge cycle, after which the DMA
+    # takes its turn with a merge cycle of its own, so the next store waits 3
+    # cycles. The line rises about as the branch commits, so that the request
+    # is prioritized in the shadow.
     blocks = []
     for slot in (1, 2, 3):
         for waits in (False, True):
-            for contended in (False, True):
-                for delay in DELAYS:
-                    name = f'branch_{slot}_{int(waits)}_{int(contended)}_{delay}'
-                    target = f'{name}_target'
-                    prog.label(f'{name}_raise')
+            for delay in DELAYS[waits]:
+                name = f'branch_{slot}_{int(waits)}_{delay}'
+                target = f'{name}_target'
+                prog.label(f'{name}_lead')
+                for _ in range(LEAD):
                     emit(prog, isa.addi(4, 4, 1))
-                    emit(prog, isa.addi(4, 4, 1), *([isa.st(7, 15, 1, size=0)] if waits else []))
-                    prog.label(name)
-                    loads = [isa.st(4, 12, 0, size=0), isa.st(5, 15, 0, size=0),
-                             isa.st(6, 12, 1, size=0)] if waits else [None, None, None]
-                    delay_ops = [[isa.addi(5, 5, 1)], [isa.addi(6, 6, 1)], [isa.addi(7, 7, 1)]]
-                    for k in (1, 2):
-                        if loads[k]:
-                            delay_ops[k - 1].append(loads[k])
-                    delay_ops[slot - 1].append(isa.mvc_to('istp', 31))
-                    emit(prog, isa.b(target), *[op for op in loads[:1] if op])
-                    for ops in delay_ops:
-                        emit(prog, *ops)
-                    emit(prog, isa.addi(8, 8, 1))  # skipped
-                    prog.label(target)
-                    for _ in range(TARGET_RUN):
-                        emit(prog, isa.addi(9, 9, 1))
-                    blocks.append((name, contended, delay))
+                prog.label(f'{name}_raise')
+                emit(prog, isa.addi(4, 4, 1))
+                emit(prog, isa.addi(4, 4, 1), *([isa.st(7, 15, 1, size=0)] if waits else []))
+                prog.label(name)
+                stores = [isa.st(4, 12, 0, size=0), isa.st(5, 15, 0, size=0),
+                          isa.st(6, 12, 1, size=0)] if waits else [None, None, None]
+                delay_ops = [[isa.addi(5, 5, 1)], [isa.addi(6, 6, 1)], [isa.addi(7, 7, 1)]]
+                for k in (1, 2):
+                    if stores[k]:
+                        delay_ops[k - 1].append(stores[k])
+                delay_ops[slot - 1].append(isa.mvc_to('istp', 31))
+                emit(prog, isa.b(target), *[op for op in stores[:1] if op])
+                for ops in delay_ops:
+                    emit(prog, *ops)
+                emit(prog, isa.addi(8, 8, 1))  # skipped
+                prog.label(target)
+                for _ in range(TARGET_RUN):
+                    emit(prog, isa.addi(9, 9, 1))
+                blocks.append((name, waits, delay))
     finish(prog)
 
     labels = prog.labels
     script = irq_script(*[(labels[f'{name}_raise'], 1, IRQ_LINE, delay, delay, 0, 0)
                           for name, _, delay in blocks])
-    fixed = '+itcm_fixed=' + ','.join(f'{labels[name]:x}:1:{second_entry:x}:16:2'
-                                      for name, contended, _ in blocks if contended)
-    stream = f'+dma_stream={STREAM_BASE + BANK * width:x}:0:16'
+    fixed = '+dtcm_fixed=' + ','.join(
+        f'{labels[f"{name}_lead"]:x}:1:{STREAM_BASE + BANK * width:x}:16:{BURSTS}:0'
+        for name, waits, _ in blocks if waits)
 
     def sim_check(case_dir, result, params):
         events = trace(case_dir)
@@ -90,10 +94,9 @@ def build(params):
         problems = []
         if len(pins) != len(blocks):
             problems.append(f'{len(pins)} raises for {len(blocks)} blocks')
-        windows = [(int(text.split()[9]), int(text.split()[11].rstrip(',')))
-                   for text in sim_lines(case_dir, 'tb control: ITCM FIXED writes')]
-        if len(windows) != len(blocks) // 2:
-            problems.append(f'{len(windows)} FIXED write runs for {len(blocks) // 2} blocks')
+        runs = len(sim_lines(case_dir, 'tb control: DTCM FIXED writes'))
+        if runs != sum(waits for _, waits, _ in blocks):
+            problems.append(f'{runs} DTCM write runs for the blocks with bank waits')
         takes = 0
         for index, (cycle, kind, which, resume) in enumerate(events):
             if kind != 'take':
@@ -107,15 +110,12 @@ def build(params):
                 problems.append(f'take at cycle {cycle}: pin {pin}, next {first}')
                 continue
             if first[0] - pin > LIMIT:
-                during = any(low <= first[0] and pin <= high for low, high in windows)
-                problems.append(f'line {which} raised at cycle {pin}, before {resume:08x}'
-                                f'{", during FIXED writes" if during else ""}: the handler at '
-                                f'{first[1]:08x} entered EX1 after {first[0] - pin} cycles, '
-                                f'the limit is {LIMIT}')
+                problems.append(f'line {which} raised at cycle {pin}, before {resume:08x}: the '
+                                f'handler at {first[1]:08x} entered EX1 after {first[0] - pin} '
+                                f'cycles, the limit is {LIMIT}')
         if takes != len(blocks):
             problems.append(f'{takes} entries for {len(blocks)} raises')
         return problems
 
     return Case(prog, interrupts=True, sim_check=sim_check,
-                plusargs=[script, fixed, stream, '+commit_trace', '+ack_check',
-                          '+irq_wait_max=3000'])
+                plusargs=[script, fixed, '+commit_trace', '+ack_check', '+irq_wait_max=3000'])
