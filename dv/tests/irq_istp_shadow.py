@@ -1,6 +1,6 @@
 from dv.model import isa
-from dv.tests.common import Case, const, emit, finish, irq_script, line_bytes, nops, pin_cycles, \
-    program, sim_lines, trace
+from dv.tests.common import EXC_ENTRY, Case, const, emit, finish, irq_script, line_bytes, nops, \
+    pin_cycles, program, sim_lines, trace, vector_entry
 
 IRQ_LINE = 0
 BANK = 5
@@ -22,8 +22,16 @@ def build(params):
     first_entry = (IRQ_LINE + 1) * line
     second_entry = SECOND_TABLE + first_entry
 
-    # The handler of the second table puts ISTP back to the first.
+    # The handler of the second table puts ISTP back to the first. Where a move
+    # to ISTP in a delay packet is an illegal packet, the exception handler
+    # resumes after the faulting packet, at the address in r29.
+    vector_entry(prog, params, EXC_ENTRY, 'exception_handler')
     here = prog.addr
+    prog.at(0x800)
+    prog.label('exception_handler')
+    emit(prog, isa.mvc_to('epc', 29))
+    emit(prog, isa.rete())
+    nops(prog, 3)
     prog.at(first_entry)
     emit(prog, isa.addi(20, 20, 1))
     emit(prog, isa.reti())
@@ -60,6 +68,9 @@ def build(params):
                 prog.label(f'{name}_lead')
                 for _ in range(LEAD):
                     emit(prog, isa.addi(4, 4, 1))
+                resume = f'{name}_{slot + 1}'
+                emit(prog, isa.Ref(lambda address, labels, resume=resume:
+                                   isa.movk(29, labels[resume]), f'movk {resume}'))
                 prog.label(f'{name}_raise')
                 emit(prog, isa.addi(4, 4, 1))
                 emit(prog, isa.addi(4, 4, 1), *([isa.st(7, 15, 1, size=0)] if waits else []))
@@ -72,8 +83,10 @@ def build(params):
                         delay_ops[k - 1].append(stores[k])
                 delay_ops[slot - 1].append(isa.mvc_to('istp', 31))
                 emit(prog, isa.b(target), *[op for op in stores[:1] if op])
-                for ops in delay_ops:
+                for k, ops in enumerate(delay_ops):
+                    prog.label(f'{name}_{k + 1}')
                     emit(prog, *ops)
+                prog.label(f'{name}_4')
                 emit(prog, isa.addi(8, 8, 1))  # skipped
                 prog.label(target)
                 for _ in range(TARGET_RUN):
@@ -98,10 +111,14 @@ def build(params):
         if runs != sum(waits for _, waits, _ in blocks):
             problems.append(f'{runs} DTCM write runs for the blocks with bank waits')
         takes = 0
+        last_take = 0
         for index, (cycle, kind, which, resume) in enumerate(events):
             if kind != 'take':
                 continue
             takes += 1
+            exception = any(what == 'exception' and last_take < at <= cycle
+                            for at, what, _, _ in events)
+            last_take = cycle
             pin = max((at for line_id, at in pins if line_id == which and at <= cycle),
                       default=None)
             first = next(((at, pc) for at, what, _, pc in events[index + 1:] if what == 'commit'),
@@ -109,7 +126,8 @@ def build(params):
             if pin is None or first is None or first[1] not in (first_entry, second_entry):
                 problems.append(f'take at cycle {cycle}: pin {pin}, next {first}')
                 continue
-            if first[0] - pin > LIMIT:
+            # an exception since the last entry clears GIE until its RETE
+            if not exception and first[0] - pin > LIMIT:
                 problems.append(f'line {which} raised at cycle {pin}, before {resume:08x}: the '
                                 f'handler at {first[1]:08x} entered EX1 after {first[0] - pin} '
                                 f'cycles, the limit is {LIMIT}')
