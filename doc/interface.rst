@@ -363,7 +363,9 @@ Where requests meet
    * - slave read and write channels to the same address
      - order free; a read that starts after the write response sees the write
    * - DMA write to an ITCM line already in the fetch buffer
-     - the fetch buffer keeps the old line until it refetches; the write invalidates the loop buffer
+     - the fetch buffer keeps the old line until it refetches; the write invalidates the loop buffer when the buffer still holds a packet of that line, released or not, or when the line lies within a loop with a count above 0 (from the line of LS to the line after that of LE)
+   * - DMA write to the vector line of an interrupt that is already prioritized
+     - the handler's first packet runs the old or the new words (order free), and entry is not delayed. A write whose response arrived before the interrupt was enabled is always seen
    * - DMA and fetch on one ITCM bank
      - they alternate; the DMA is proved to wait at most 2 cycles and a fetch at most 3
    * - interrupt and exception in the same cycle

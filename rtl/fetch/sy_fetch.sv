@@ -105,6 +105,7 @@ module sy_fetch
       .follow_end_o   (follow_end),
       .follow_start_o (follow_start),
       .lb_inval_i     (dma_write),
+      .lb_dma_line_i  (itcm_dma_req_i.addr[LINE_SHIFT+:LINE_AW]),
       .vec_next_pc_i  (vec_next_pc),
       .vec_branch_i   (vec_branch_q),
       .vec_seq_o      (vec_seq),
@@ -157,17 +158,19 @@ module sy_fetch
     end
   end
 
+  // The vector line goes ahead of a PA refetch, which keeps its line in
+  // fetch_line_q as when the DMA wins, so that entry waits only for the ITCM.
   always_comb begin
     early_req       = 1'b0;
     early_line      = fetch_line_q;
     early_to_buffer = 1'b0;
-    if (jump) begin
+    if ((vec_new || vec_pend_q) && !redirect_i.valid) begin
+      early_req  = 1'b1;
+      early_line = vec_new ? vec_addr_i[LINE_SHIFT+:LINE_AW] : vec_addr_q[LINE_SHIFT+:LINE_AW];
+    end else if (jump) begin
       early_req       = 1'b1;
       early_line      = jump_line;
       early_to_buffer = 1'b1;
-    end else if ((vec_new || vec_pend_q) && !redirect_i.valid) begin
-      early_req  = 1'b1;
-      early_line = vec_new ? vec_addr_i[LINE_SHIFT+:LINE_AW] : vec_addr_q[LINE_SHIFT+:LINE_AW];
     end else if (run_q && !redirect_i.valid && seq_room) begin
       early_req       = 1'b1;
       early_to_buffer = 1'b1;
@@ -393,17 +396,11 @@ module sy_fetch
       .long_o  (vec_long)
   );
 
-  // Only a DMA write to one of the two lines read for the side buffer drops
-  // it, so that an ITCM rewrite elsewhere cannot hold off interrupt entry.
-  logic               vec_overwrite;
-  logic [LINE_AW-1:0] dma_line;
-
-  assign dma_line = itcm_dma_req_i.addr[LINE_SHIFT+:LINE_AW];
-  assign vec_overwrite = dma_write && (dma_line == vec_addr_q[LINE_SHIFT+:LINE_AW] ||
-                                       dma_line == vec_addr_q[LINE_SHIFT+:LINE_AW] + LINE_AW'(1));
-
+  // Only the line bits decide a new read, so the full address compare stays
+  // off the F0 request. The address register follows the request.
   assign vec_new = vec_req_i &&
-                   (vec_addr_i != vec_addr_q || (!vec_pend_q && !f1_vec_q && !vec_have_q));
+                   (vec_addr_i[LINE_SHIFT+:LINE_AW] != vec_addr_q[LINE_SHIFT+:LINE_AW] ||
+                    (!vec_pend_q && !f1_vec_q && !vec_have_q));
   assign vec_issue = fetch_gnt && !fetch_to_buffer;
   assign vec_arrive = f1_vec_q && f1_vec_line_q == vec_addr_q[LINE_SHIFT+:LINE_AW] && !vec_new;
 
@@ -418,23 +415,33 @@ module sy_fetch
       vec_count_q   <= '0;
       vec_long_q    <= 1'b0;
     end else begin
-      f1_vec_q <= vec_issue;
+      f1_vec_q <= vec_issue && vec_req_i;
       if (vec_issue) begin
         f1_vec_line_q <= fetch_line;
       end
 
-      if (vec_new) begin
+      if (vec_req_i) begin
         vec_addr_q <= vec_addr_i;
+      end
+
+      if (vec_new) begin
         vec_pend_q <= !vec_issue;
-        vec_have_q <= 1'b0;
-      end else if (vec_issue) begin
+      end else if (vec_issue || !vec_req_i) begin
         vec_pend_q <= 1'b0;
       end else if (f1_vec_q && !vec_arrive) begin
         vec_pend_q <= 1'b1;
       end
 
+      // A DMA write after the read is not seen, as in the fetch buffer, so
+      // that DMA traffic cannot hold off entry. The copy lives only as long
+      // as the request, so a later request reads the line again.
+      if (vec_new || !vec_req_i || (redirect_i.valid && redirect_i.vec)) begin
+        vec_have_q <= 1'b0;
+      end else if (vec_arrive) begin
+        vec_have_q <= 1'b1;
+      end
+
       if (vec_arrive) begin
-        vec_have_q   <= !vec_overwrite;
         vec_count_q  <= vec_count;
         vec_long_q   <= vec_long;
         vec_branch_q <= 1'b0;
@@ -444,8 +451,6 @@ module sy_fetch
             vec_branch_q <= 1'b1;
           end
         end
-      end else if (vec_overwrite || (redirect_i.valid && redirect_i.vec)) begin
-        vec_have_q <= 1'b0;
       end
     end
   end
@@ -456,7 +461,13 @@ module sy_fetch
     end
   end
 
-  assign vec_next_pc = vec_addr_q + {{(XLEN - CNT_W - 2) {1'b0}}, vec_count_q, 2'b00};
+  // The vector line is aligned, so the next packet address is either inside
+  // it or the start of the next line.
+  logic vec_full;
+
+  assign vec_full = vec_count_q == CNT_W'(ISSUE_W);
+  assign vec_next_pc = vec_full ? {vec_addr_q[XLEN-1:LINE_SHIFT] + 1'b1, LINE_SHIFT'(0)} :
+                                  {vec_addr_q[XLEN-1:LINE_SHIFT], LINE_SHIFT'({vec_count_q, 2'b00})};
   assign vec_ready_o = vec_have_q && vec_req_i && vec_addr_i == vec_addr_q;
 
   always_comb begin
@@ -484,6 +495,17 @@ module sy_fetch
   `SY_ASSERT(vec_held, vec_ready_o && !redirect_i.valid |=> !vec_have_q || $stable(vec_ops_q))
   `SY_ASSERT(vec_taken_when_ready, redirect_i.valid && redirect_i.vec |-> vec_have_q)
   `SY_ASSERT(vec_table_aligned, vec_req_i |-> vec_addr_i[LINE_SHIFT-1:0] == '0)
+  `SY_ASSERT(
+      vec_next_exact,
+      vec_have_q |-> vec_next_pc == vec_addr_q + {{(XLEN - CNT_W - 2) {1'b0}}, vec_count_q, 2'b00})
+  `SY_ASSERT(vec_kept, vec_ready_o && !(redirect_i.valid && redirect_i.vec) |=> vec_have_q)
+  // Only ITCM arbitration may hold the vector line: a merge cycle, one lost
+  // contention and a second merge cycle.
+  logic vec_lost;
+
+  assign vec_lost = (vec_new || vec_pend_q) && !redirect_i.valid && !target_now && !vec_issue;
+
+  `SY_ASSERT(vec_grant_bound, vec_lost ##1 vec_lost ##1 vec_lost |=> !vec_lost)
   `SY_ASSERT_NEVER(idle_with_packet, idle_o && pkt_o.valid)
 `endif
 

@@ -33,6 +33,7 @@ module sy_fetch_pa
     output logic [1:0][LINE_AW-1:0] follow_end_o,
     output logic [1:0][LINE_AW-1:0] follow_start_o,
     input logic lb_inval_i,  // DMA write into the ITCM
+    input logic [LINE_AW-1:0] lb_dma_line_i,
     // side-buffer packet
     input logic [XLEN-1:0] vec_next_pc_i,
     input logic vec_branch_i,
@@ -188,6 +189,8 @@ module sy_fetch_pa
   logic [      TAG_W-1:0]           peek_tag;
   logic                             lb_hit;
   logic                             inval;
+  logic                             lb_dma_hit;
+  logic                             lb_tail;
   logic                             slot_zero;
   logic [       SP_W-1:0]           slot_reg;
   logic                             rest_valid;
@@ -216,6 +219,8 @@ module sy_fetch_pa
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .inval_i           (inval),
+      .dma_line_i        (lb_dma_line_i),
+      .dma_hit_o         (lb_dma_hit),
       .write_i           (capture_q),
       .write_slot_i      (capture_slot_q),
       .write_ops_i       (capture_ops_q),
@@ -244,7 +249,7 @@ module sy_fetch_pa
   // and the start compares only pick the result.
   assign first_hit = first_valid && first_tag == pc_q[2+:TAG_W];
   assign rest_hit = !slot_reg[SP_W-1] && rest_valid && rest_tag == pc_q[2+:TAG_W];
-  assign lb_hit = in_region && (slot_zero ? first_hit : rest_hit);
+  assign lb_hit = (in_region || lb_tail) && (slot_zero ? first_hit : rest_hit);
   assign lb_ops = slot_zero ? first_ops : rest_ops;
   assign lb_count = slot_zero ? first_count : rest_count;
   assign lb_long = slot_zero ? first_long : rest_long;
@@ -352,6 +357,7 @@ module sy_fetch_pa
       .pc_i           (pc_q),
       .seq_i          (seq_q),
       .emit_i         (emit),
+      .buffered_i     (lb_hit),
       .branch_lands_i (eff_left == 2'd1),
       .setup_i        (is_setup),
       .setup_n_i      (setup_n),
@@ -374,8 +380,11 @@ module sy_fetch_pa
       .slot_zero_o    (slot_zero),
       .slot_q_o       (slot_reg),
       .in_region_o    (in_region),
+      .tail_o         (lb_tail),
       .slot_free_o    (slot_free),
       .dma_write_i    (lb_inval_i),
+      .dma_line_i     (lb_dma_line_i),
+      .dma_hit_i      (lb_dma_hit),
       .inval_o        (inval),
       .follow_ok_o    (follow_ok_o),
       .follow_ret_ok_o(follow_ret_ok_o),
