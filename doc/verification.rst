@@ -153,10 +153,10 @@ free, apart from the interface rules listed below.
 A task passes only on a full proof, or for the cover task when every cover
 statement is reached. A failed, undecided, crashed or timed-out task (30
 minutes, or 2 minutes for the ITCM tasks) fails the target, and so does a
-prepared model that holds a constant x, which is how an undriven input would reach the prover. The eighteen tasks run
-four at a time, or ``FORMAL_JOBS`` at a time. They took 142 s of wall time
-three at a time on a shared machine (``make formal FORMAL_JOBS=3``), of which
-each ITCM task took 2 to 5 s.
+prepared model that holds a constant x, which is how an undriven input would
+reach the prover. The eighteen tasks run four at a time, or ``FORMAL_JOBS`` at
+a time. They took 142 s of wall time three at a time on a shared machine
+(``make formal FORMAL_JOBS=3``), of which each ITCM task took 2 to 5 s.
 Each proof was also run once by hand on a copy of the RTL with a planted
 fault, an arbiter that never gives the DMA its turn and a queue head that
 never selects slot 2, and neither proof passed. No planted fault was run
