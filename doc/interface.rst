@@ -367,7 +367,7 @@ Where requests meet
    * - DMA write to the vector line of an interrupt that is already prioritized
      - the handler's first packet runs the old or the new words (order free), and entry is not delayed. A write whose response arrived before the interrupt was enabled is always seen
    * - DMA and fetch on one ITCM bank
-     - they alternate; the DMA waits a bounded number of cycles
+     - they alternate; the DMA is proved to wait at most 2 cycles and a fetch at most 3
    * - interrupt and exception in the same cycle
      - the exception is taken; the interrupt stays pending
    * - NMI and irq in the same cycle
