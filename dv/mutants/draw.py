@@ -64,8 +64,27 @@ LITERAL = re.compile(r"(\d+)?'([bBhHdD])([0-9a-fA-F_]+)|'([01])\b|(?<![\w'])(\d+
 
 
 # OPERATORS
-# Each operator acts on the first match outside part-selects, so that no
-# mutant changes a declared width.
+# Each operator acts on the first match outside part-selects and cast widths,
+# so that no mutant changes a declared width.
+def mask_casts(masked):
+    for tick in range(len(masked) - 1, 0, -1):
+        if masked[tick] != "'" or masked[tick + 1 : tick + 2] != ["("]:
+            continue
+        if masked[tick - 1] == ")":
+            depth = 0
+            for pos in range(tick - 1, -1, -1):
+                depth += {")": 1, "(": -1}.get(masked[pos], 0)
+                if depth == 0:
+                    masked[pos + 1 : tick - 1] = "#" * (tick - 2 - pos)
+                    break
+        else:
+            pos = tick
+            while pos > 0 and (masked[pos - 1].isalnum() or masked[pos - 1] == "_"):
+                pos -= 1
+            masked[pos:tick] = "#" * (tick - pos)
+    return masked
+
+
 def mask_ranges(code, everywhere=False):
     masked = list(code)
     opens = []
@@ -76,7 +95,7 @@ def mask_ranges(code, everywhere=False):
             start = opens.pop()
             if everywhere or ":" in code[start:pos]:
                 masked[start + 1 : pos] = "#" * (pos - start - 1)
-    return "".join(masked)
+    return "".join(mask_casts(masked))
 
 
 def binary(symbol, others):
