@@ -151,7 +151,7 @@ coverage:
 # Each row of the mutant table is applied to a copy of the committed RTL and
 # run against its own test on the small build.
 mutants:
-	$(PYTHON) dv/mutants/run.py --build small --seed 1 --jobs 4 --work-dir $(abspath $(WORK_DIR))/mutants
+	$(PYTHON) dv/mutants/run.py --build small --seed 1 --jobs $(if $(filter command line,$(origin JOBS)),$(JOBS),4) --work-dir $(abspath $(WORK_DIR))/mutants
 
 clean:
 	rm -rf $(WORK_DIR)
