@@ -3,13 +3,14 @@ from dv.tests.common import SCRATCH_V, Case, emit, finish, nops, program, trace
 
 # A vector op committed in cycle c issues in VR at c + 1 from an empty queue
 # and writes at the end of c + L, so a SYNC on its register that reaches EX1
-# gap packets later is held L - gap cycles (Architecture, Pipeline and
-# Interfaces between units; ISA, SYNC).
+# gap packets later is held L - gap cycles. The timing is that of the sections
+# Pipeline and Interfaces between units of the architecture, and SYNC of the
+# instruction set.
 VALU_LATENCY = 2
 VLD_LATENCY = 4
-# The branch then has an empty vector queue, and its delay packets reached the
-# front end while the SYNC was held, so it commits at once and its B target
-# enters EX1 4 cycles later (Architecture, Commit).
+# The branch then finds the vector queue empty and its delay packets in the
+# front end, so it commits at once and its B target enters EX1 4 cycles later
+# (section Commit of the architecture).
 TARGET_EX1 = 4
 DATA = 0x2000
 
