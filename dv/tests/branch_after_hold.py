@@ -8,9 +8,9 @@ from dv.tests.common import SCRATCH_V, Case, emit, finish, nops, program, trace
 # instruction set.
 VALU_LATENCY = 2
 VLD_LATENCY = 4
-# The branch then finds the vector queue empty and its delay packets in the
-# front end, so it commits at once and its B target enters EX1 4 cycles later
-# (section Commit of the architecture).
+# The branch then finds the vector queue empty, and its delay packets were
+# fetched several cycles before it reaches EX1, so it commits at once and its
+# B target enters EX1 4 cycles later (section Commit of the architecture).
 TARGET_EX1 = 4
 DATA = 0x2000
 
