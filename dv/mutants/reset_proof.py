@@ -2,6 +2,7 @@
 import configparser
 import json
 import re
+import shutil
 import subprocess
 from pathlib import Path
 
@@ -48,7 +49,7 @@ def condition_wires(module, matters):
     return {"gold." + name for name in names if "gold." + name in module["netnames"]}
 
 
-def harness(ports, flops, register, matters):
+def harness(ports, flops, register, matters, bounded=False, settles=False):
     inputs = [(name, width) for name, (direction, width) in ports.items() if direction == "input"]
     lines = ["module harness ("]
     lines.append(",\n".join(f"    input [{width - 1}:0] {escaped(name)}" for name, width in inputs))
@@ -63,6 +64,28 @@ def harness(ports, flops, register, matters):
     pairs = [name[5:] for name in flops if name.startswith("gold.") and "gate." + name[5:] in flops]
     kept = [name for name in pairs if name != register]
     same = " && ".join(f"{escaped('gold.' + name)} == {escaped('gate.' + name)}" for name in kept) or "1'b1"
+    if bounded:
+        # Both sides start in reset from one state, but for the mutated
+        # register, and from then on the outputs are compared. With settles,
+        # every register pair must also be equal once reset has been off for a
+        # cycle.
+        every = " && ".join(f"{escaped('gold.' + name)} == {escaped('gate.' + name)}" for name in pairs) or "1'b1"
+        lines += [
+            "  reg first = 1'b1;",
+            "  reg settled = 1'b0;",
+            f"  always @(posedge {escaped('in_clk_i')}) first <= 1'b0;",
+            f"  always @(posedge {escaped('in_clk_i')}) settled <= {escaped('in_rst_ni')};",
+            "  always @* begin",
+            "    if (first) begin",
+            f"      assume (!{escaped('in_rst_ni')});",
+            f"      assume ({same});",
+            "    end",
+            f"    assert (!{escaped('trigger')});",
+        ]
+        if settles:
+            lines.append(f"    if (!first && settled && {escaped('in_rst_ni')}) assert ({every});")
+        lines += ["  end", "endmodule"]
+        return "\n".join(lines) + "\n", len(pairs)
     condition = re.sub(r"\b([A-Za-z_]\w*)\b",
                        lambda match: escaped("gold." + match.group(1))
                        if "gold." + match.group(1) in ports else match.group(1), matters)
@@ -98,12 +121,21 @@ def prove(folder, config_path, timeout):
     top = design["top"]
     files = design["files"].split()
     parameters = " ".join(f"-G {item}" for item in design.get("parameters", "").split())
-    register = design["register"]
+    bounded = design.get("mode", "induction") == "bounded"
+    settles = design.getboolean("settles", False)
+    register = design.get("register", "")
+    matters = design.get("matters", "1'b1")
     depth = design.getint("depth", 2)
+
+    # Sources beside the configuration, such as a wrapper that feeds the
+    # mutated unit from its neighbours, are read on both sides after the RTL.
+    extra = design.get("sources", "").split()
+    for name in extra:
+        shutil.copy(Path(config_path).parent / name, folder / name)
 
     reads = []
     for side in ("gold", "gate"):
-        sources = " ".join(f"{side}/{name}" for name in files)
+        sources = " ".join([f"{side}/{name}" for name in files] + extra)
         reads.append(f"read_slang -DSYNTHESIS -I {side}/pkg {parameters} {sources} --top {top}\n"
                      f"rename {top} {side}\n")
     script = "".join(reads) + (
@@ -115,10 +147,10 @@ def prove(folder, config_path, timeout):
         return False
     module = json.loads((folder / "miter.json").read_text())["modules"]["miter"]
     flops = flop_wires(module)
-    if "gold." + register not in flops:
+    if not bounded and "gold." + register not in flops:
         return False
 
-    exposed = set(flops) | condition_wires(module, design["matters"])
+    exposed = set(flops) | condition_wires(module, matters)
     selection = " ".join(f"miter/w:{name}" for name in sorted(exposed))
     script = "".join(reads) + (
         "proc\nmemory -nomap\nmemory_map\nopt_clean\n"
@@ -130,10 +162,10 @@ def prove(folder, config_path, timeout):
         return False
     module = json.loads((folder / "ports.json").read_text())["modules"]["miter"]
     ports = {name: (port["direction"], len(port["bits"])) for name, port in module["ports"].items()}
-    text, count = harness(ports, flops, register, design["matters"])
+    text, count = harness(ports, flops, register, matters, bounded, settles)
     (folder / "harness.v").write_text(text)
     (folder / "proof.sby").write_text(
-        "[options]\nmode prove\n"
+        f"[options]\nmode {'bmc' if bounded else 'prove'}\n"
         f"depth {depth}\n\n[engines]\nsmtbmc bitwuzla\n\n[script]\n"
         "read_rtlil miter.il\nread_verilog -formal harness.v\nprep -top harness\n\n"
         "[files]\nmiter.il\nharness.v\n"
@@ -144,4 +176,6 @@ def prove(folder, config_path, timeout):
     except subprocess.TimeoutExpired:
         return False
     (folder / "sby.log").write_text(result.stdout + result.stderr)
+    if bounded:
+        return result.returncode == 0 and "DONE (PASS, rc=0)" in result.stdout
     return result.returncode == 0 and "successful proof by k-induction" in result.stdout
