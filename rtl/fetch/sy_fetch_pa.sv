@@ -84,33 +84,67 @@ module sy_fetch_pa
   logic       [      OFF_W-1:0] pc_offset;
   logic                         found;
   logic       [      FB_AW-1:0] hit_rel;
-  logic       [      FB_AW-1:0] entry0;
-  logic       [      FB_AW-1:0] entry1;
-  logic       [      FB_AW-1:0] entry2;
-  logic                         next_in_use;
-  logic                         next_tag_ok;
-  logic                         third_ok;
 
   assign pc_line   = pc_q[LINE_SHIFT+:LINE_AW];
   assign pc_offset = pc_q[2+:OFF_W];
+
+  // Every entry is judged where it sits, against its own tag and its
+  // neighbours' tags, so the pc compare does not wait for the head rotation.
+  // Only the hit vectors are rotated into stream order.
+  logic [FB_LINES-1:0] head_onehot;
+  logic [FB_LINES-1:0] at_or_after_head;
+  logic [FB_LINES-1:0] in_use;  // the entry is in the stream
+  logic [FB_LINES-1:0] next_in_stream;  // and so is the entry after it
+  logic [FB_LINES-1:0] third_in_stream;  // and the one after that
+  logic [FB_LINES-1:0] tag_hit;
+  logic [FB_LINES-1:0] next_line;  // the entry after it holds the next line
+  logic [FB_LINES-1:0] third_line;  // the entry two on holds the line two on
+  logic [FB_LINES-1:0] cross_from;  // a packet at pc_offset crosses the line end
+
+  always_comb begin
+    logic [  FB_AW-1:0] rel;
+    logic [  FB_AW-1:0] e1;
+    logic [  FB_AW-1:0] e2;
+    op_t  [ISSUE_W-1:0] line_ops;
+    for (int unsigned e = 0; e < FB_LINES; e++) begin
+      rel = FB_AW'(e) - fb_head_i;
+      e1 = FB_AW'(e + 1);
+      e2 = FB_AW'(e + 2);
+      head_onehot[e] = fb_head_i == FB_AW'(e);
+      at_or_after_head[e] = FB_AW'(e) >= fb_head_i;
+      in_use[e] = (FB_AW + 1)'(rel) < fb_count_i;
+      next_in_stream[e] = (FB_AW + 1)'(rel) + (FB_AW + 1)'(1) < fb_count_i;
+      third_in_stream[e] = (FB_AW + 1)'(rel) + (FB_AW + 1)'(2) < fb_count_i;
+      tag_hit[e] = fb_tag_i[e] == pc_line;
+      next_line[e] = fb_tag_i[e1] == fb_tag_i[e] + LINE_AW'(1);
+      third_line[e] = fb_tag_i[e2] == fb_tag_i[e] + LINE_AW'(2);
+      line_ops = fb_data_i[e];
+      cross_from[e] = pc_offset != '0;
+      for (int unsigned k = 0; k < ISSUE_W; k++) begin
+        if (OFF_W'(k) >= pc_offset && !line_ops[k].par) begin
+          cross_from[e] = 1'b0;
+        end
+      end
+    end
+  end
 
   // A line can sit in the buffer twice, for instance a kept line and the same
   // line fetched as a branch target. The copy followed by its successor line
   // wins, so a packet that crosses the line end finds both halves. A packet
   // that starts its line takes the first copy, because it never crosses and
   // a later copy may be the start line of a back-edge that F0 has followed.
+  logic [FB_LINES-1:0] hit;
+  logic [FB_LINES-1:0] pair;
   logic [FB_LINES-1:0] line_hit;
   logic [FB_LINES-1:0] pair_hit;
 
+  assign hit  = in_use & tag_hit;
+  assign pair = hit & next_in_stream & next_line;
+
   always_comb begin
-    logic [FB_AW-1:0] phys;
-    logic [FB_AW-1:0] phys_next;
     for (int unsigned r = 0; r < FB_LINES; r++) begin
-      phys = fb_head_i + FB_AW'(r);
-      phys_next = phys + FB_AW'(1);
-      line_hit[r] = (FB_AW + 1)'(r) < fb_count_i && fb_tag_i[phys] == pc_line;
-      pair_hit[r] = line_hit[r] && (FB_AW + 1)'(r + 1) < fb_count_i &&
-                    fb_tag_i[phys_next] == pc_line + LINE_AW'(1);
+      line_hit[r] = hit[FB_AW'(fb_head_i+FB_AW'(r))];
+      pair_hit[r] = pair[FB_AW'(fb_head_i+FB_AW'(r))];
     end
   end
 
@@ -131,14 +165,61 @@ module sy_fetch_pa
     end
   end
 
-  assign entry0 = fb_head_i + hit_rel;
-  assign entry1 = entry0 + FB_AW'(1);
-  assign entry2 = entry0 + FB_AW'(2);
-  assign next_in_use = (FB_AW + 1)'(hit_rel) + (FB_AW + 1)'(1) < fb_count_i;
-  assign next_tag_ok = fb_tag_i[entry1] == pc_line + LINE_AW'(1);
-  assign third_ok = (FB_AW + 1)'(hit_rel) + (FB_AW + 1)'(2) < fb_count_i &&
-                    fb_tag_i[entry2] == pc_line + LINE_AW'(2) &&
-                    fb_data_valid_i[entry1] && fb_data_valid_i[entry2];
+  // One-hot selects of the packet's line and the two after it, found by a
+  // priority search that starts at the head.
+  logic [FB_LINES-1:0] candidate;
+  logic [FB_LINES-1:0] first_pass;
+  logic [FB_LINES-1:0] pick;
+  logic [FB_LINES-1:0] sel0;
+  logic [FB_LINES-1:0] sel1;
+
+  assign candidate  = (|pair && pc_offset != '0) ? pair : hit;
+  assign first_pass = candidate & at_or_after_head;
+  assign pick       = (|first_pass) ? first_pass : candidate;
+
+  always_comb begin
+    logic seen;
+    seen = 1'b0;
+    for (int unsigned e = 0; e < FB_LINES; e++) begin
+      sel0[e] = pick[e] && !seen;
+      seen    = seen || pick[e];
+    end
+    if (!seen) begin
+      sel0 = head_onehot;
+    end
+    for (int unsigned e = 0; e < FB_LINES; e++) begin
+      sel1[e] = sel0[FB_AW'(e+FB_LINES-1)];
+    end
+  end
+
+  logic [2*LINE_W-1:0] window;
+  logic                line_valid;
+  logic                next_valid;
+  logic                next_in_use;
+  logic                next_tag_ok;
+  logic                crosses;
+  logic                third_ok;
+
+  always_comb begin
+    window      = '0;
+    line_valid  = 1'b0;
+    next_valid  = 1'b0;
+    next_in_use = 1'b0;
+    next_tag_ok = 1'b0;
+    crosses     = 1'b0;
+    third_ok    = 1'b0;
+    for (int unsigned e = 0; e < FB_LINES; e++) begin
+      window[LINE_W-1:0] |= {LINE_W{sel0[e]}} & fb_data_i[e];
+      window[LINE_W+:LINE_W] |= {LINE_W{sel1[e]}} & fb_data_i[e];
+      line_valid |= sel0[e] && fb_data_valid_i[e];
+      next_valid |= sel1[e] && fb_data_valid_i[e];
+      next_in_use |= sel0[e] && next_in_stream[e];
+      next_tag_ok |= sel0[e] && next_line[e];
+      crosses |= sel0[e] && cross_from[e];
+      third_ok |= sel0[e] && third_in_stream[e] && third_line[e] &&
+                  fb_data_valid_i[FB_AW'(e+1)] && fb_data_valid_i[FB_AW'(e+2)];
+    end
+  end
 
   op_t  [ISSUE_W-1:0] align_ops;
   logic [ISSUE_W-1:0] align_valid;
@@ -149,7 +230,7 @@ module sy_fetch_pa
   sy_fetch_align #(
       .ISSUE_W(ISSUE_W)
   ) u_align (
-      .lines_i ({fb_data_i[entry1], fb_data_i[entry0]}),
+      .lines_i (window),
       .offset_i(pc_offset),
       .ops_o   (align_ops),
       .valid_o (align_valid),
@@ -161,9 +242,8 @@ module sy_fetch_pa
   logic fifo_first_ok;
   logic fifo_ok;
 
-  assign fifo_first_ok = found && fb_data_valid_i[entry0];
-  assign fifo_ok = fifo_first_ok &&
-                   (!align_cross || (next_in_use && next_tag_ok && fb_data_valid_i[entry1]));
+  assign fifo_first_ok = found && line_valid;
+  assign fifo_ok = fifo_first_ok && (!crosses || (next_in_use && next_tag_ok && next_valid));
 
   // LOOP DECISIONS
   logic [            1:0]           count_write;
@@ -514,7 +594,7 @@ module sy_fetch_pa
                  (FB_AW + 1)'(hit_rel) : '0;
   assign miss_first = !found &&
                       (fetch_line_i != pc_line || fb_count_i > (FB_AW + 1)'(FB_LINES - 2));
-  assign miss_next = fifo_first_ok && align_cross &&
+  assign miss_next = fifo_first_ok && crosses &&
                      (next_in_use ? !next_tag_ok : fetch_line_i != pc_line + LINE_AW'(1));
   assign resteer_d = run_i && !resteer_q && !redirect_i.valid && !branch_commit && !late_pc_q &&
                      !lb_hit &&
@@ -679,7 +759,7 @@ module sy_fetch_pa
   logic two_ready;
   logic held_by_ex1;
 
-  assign first_follows = ex_valid_i && queue_q[0].valid && queue_q[0].seq == ex_seq_i + SEQ_W'(1);
+  assign first_follows = ex_valid_i && queue_q[0].valid && ex_seq_i == queue_q[0].seq - SEQ_W'(1);
   assign peek_ok = peek_valid && peek_tag == seq_pc[2+:TAG_W] && cur_slot < SP_W'(LOOP_SLOTS - 1);
   assign two_ready = emit_ok && !end_packet && branch_left_q == 2'd0 &&
                      (lb_hit ? peek_ok : third_ok);
@@ -700,6 +780,8 @@ module sy_fetch_pa
   `SY_ASSERT(delays_queued_at_branch,
              branch_commit && remaining == 2'd0 |-> queue_count_q == Q_W'(Q_DEPTH))
   `SY_ASSERT(pop_within_buffer, pop_o <= fb_count_i)
+  `SY_ASSERT(select_matches_hit, sel0 == FB_LINES'(1) << (fb_head_i + hit_rel))
+  `SY_ASSERT(cross_matches_align, crosses == align_cross)
   `SY_ASSERT(issued_tracks_ex1, issued_in_ex_q |-> ex_valid_i && ex_seq_i == issued_seq_q)
   `SY_ASSERT(capture_slot_legal, capture |-> slot_free)
   `SY_ASSERT(overflow_raised, emit && overflow |-> pkt_new.exc)
