@@ -100,12 +100,16 @@ module sy_fetch_pa
   logic [FB_LINES-1:0] next_line;  // the entry after it holds the next line
   logic [FB_LINES-1:0] third_line;  // the entry two on holds the line two on
   logic [FB_LINES-1:0] cross_from;  // a packet at pc_offset crosses the line end
+  logic [FB_LINES-1:0] two_end_here;  // it and the packet after it end in the line
+  logic [FB_LINES-1:0] runs_to_end;  // as the next line, the second packet runs past it
 
   always_comb begin
     logic [  FB_AW-1:0] rel;
     logic [  FB_AW-1:0] e1;
     logic [  FB_AW-1:0] e2;
     op_t  [ISSUE_W-1:0] line_ops;
+    logic               end_after;
+    logic               end_before;
     for (int unsigned e = 0; e < FB_LINES; e++) begin
       rel = FB_AW'(e) - fb_head_i;
       e1 = FB_AW'(e + 1);
@@ -120,9 +124,20 @@ module sy_fetch_pa
       third_line[e] = fb_tag_i[e2] == fb_tag_i[e] + LINE_AW'(2);
       line_ops = fb_data_i[e];
       cross_from[e] = pc_offset != '0;
+      two_end_here[e] = 1'b0;
+      runs_to_end[e] = 1'b1;
+      end_after = 1'b0;
+      end_before = 1'b0;
       for (int unsigned k = 0; k < ISSUE_W; k++) begin
         if (OFF_W'(k) >= pc_offset && !line_ops[k].par) begin
           cross_from[e] = 1'b0;
+          runs_to_end[e] = 1'b0;
+          two_end_here[e] = two_end_here[e] || end_after;
+          end_after = 1'b1;
+        end
+        if (OFF_W'(k) < pc_offset && !line_ops[k].par) begin
+          runs_to_end[e] = runs_to_end[e] && !end_before;
+          end_before = 1'b1;
         end
       end
     end
@@ -198,16 +213,19 @@ module sy_fetch_pa
   logic                next_in_use;
   logic                next_tag_ok;
   logic                crosses;
-  logic                third_ok;
+  logic                delay_lines_ok;
 
+  // The packet at the pc and the one after it ask only for the lines they
+  // span. The second one runs into the third line only when the first one
+  // crosses and the second one reaches the end of the next line.
   always_comb begin
-    window      = '0;
-    line_valid  = 1'b0;
-    next_valid  = 1'b0;
-    next_in_use = 1'b0;
-    next_tag_ok = 1'b0;
-    crosses     = 1'b0;
-    third_ok    = 1'b0;
+    window         = '0;
+    line_valid     = 1'b0;
+    next_valid     = 1'b0;
+    next_in_use    = 1'b0;
+    next_tag_ok    = 1'b0;
+    crosses        = 1'b0;
+    delay_lines_ok = 1'b0;
     for (int unsigned e = 0; e < FB_LINES; e++) begin
       window[LINE_W-1:0] |= {LINE_W{sel0[e]}} & fb_data_i[e];
       window[LINE_W+:LINE_W] |= {LINE_W{sel1[e]}} & fb_data_i[e];
@@ -216,8 +234,11 @@ module sy_fetch_pa
       next_in_use |= sel0[e] && next_in_stream[e];
       next_tag_ok |= sel0[e] && next_line[e];
       crosses |= sel0[e] && cross_from[e];
-      third_ok |= sel0[e] && third_in_stream[e] && third_line[e] &&
-                  fb_data_valid_i[FB_AW'(e+1)] && fb_data_valid_i[FB_AW'(e+2)];
+      delay_lines_ok |= sel0[e] &&
+          (two_end_here[e] ||
+           (next_in_stream[e] && next_line[e] && fb_data_valid_i[FB_AW'(e+1)])) &&
+          (!(cross_from[e] && runs_to_end[FB_AW'(e+1)]) ||
+           (third_in_stream[e] && third_line[e] && fb_data_valid_i[FB_AW'(e+2)]));
     end
   end
 
@@ -762,7 +783,7 @@ module sy_fetch_pa
   assign first_follows = ex_valid_i && queue_q[0].valid && ex_seq_i == queue_q[0].seq - SEQ_W'(1);
   assign peek_ok = peek_valid && peek_tag == seq_pc[2+:TAG_W] && cur_slot < SP_W'(LOOP_SLOTS - 1);
   assign two_ready = emit_ok && !end_packet && branch_left_q == 2'd0 &&
-                     (lb_hit ? peek_ok : third_ok);
+                     (lb_hit ? peek_ok : delay_lines_ok);
   assign held_by_ex1 = run_i && !resteer_q && avail && loop_stall;
   assign dly_ok_o = first_follows && (queue_count_q == Q_W'(3) ||
                                       (queue_count_q == Q_W'(2) && emit_ok) ||
