@@ -91,17 +91,26 @@ module sy_fetch_pa
   // Every entry is judged where it sits, against its own tag and its
   // neighbours' tags, so the pc compare does not wait for the head rotation.
   // Only the hit vectors are rotated into stream order.
-  logic [FB_LINES-1:0] head_onehot;
-  logic [FB_LINES-1:0] at_or_after_head;
-  logic [FB_LINES-1:0] in_use;  // the entry is in the stream
-  logic [FB_LINES-1:0] next_in_stream;  // and so is the entry after it
-  logic [FB_LINES-1:0] third_in_stream;  // and the one after that
-  logic [FB_LINES-1:0] tag_hit;
-  logic [FB_LINES-1:0] next_line;  // the entry after it holds the next line
-  logic [FB_LINES-1:0] third_line;  // the entry two on holds the line two on
-  logic [FB_LINES-1:0] cross_from;  // a packet at pc_offset crosses the line end
-  logic [FB_LINES-1:0] two_end_here;  // it and the packet after it end in the line
-  logic [FB_LINES-1:0] runs_to_end;  // as the next line, the second packet runs past it
+  logic [FB_LINES-1:0]      head_onehot;
+  logic [FB_LINES-1:0]      at_or_after_head;
+  logic [FB_LINES-1:0]      in_use;  // the entry is in the stream
+  logic [FB_LINES-1:0]      next_in_stream;  // and so is the entry after it
+  logic [FB_LINES-1:0]      third_in_stream;  // and the one after that
+  logic [FB_LINES-1:0]      tag_hit;
+  logic [FB_LINES-1:0]      next_line;  // the entry after it holds the next line
+  logic [FB_LINES-1:0]      third_line;  // the entry two on holds the line two on
+  logic [FB_LINES-1:0]      cross_from;  // a packet at pc_offset crosses the line end
+  logic [FB_LINES-1:0]      two_end_here;  // it and the packet after it end in the line
+  logic [FB_LINES-1:0]      runs_to_end;  // as the next line, the second packet runs past it
+
+  // Control ops of the packet at pc_offset, in its own line and in the part
+  // that a line holds when it follows that line
+  logic [FB_LINES-1:0]      ctl_here;
+  logic [FB_LINES-1:0][2:0] ctl_major_here;
+  logic [FB_LINES-1:0]      ctl_n_here;
+  logic [FB_LINES-1:0]      ctl_tail;
+  logic [FB_LINES-1:0][2:0] ctl_major_tail;
+  logic [FB_LINES-1:0]      ctl_n_tail;
 
   always_comb begin
     logic [  FB_AW-1:0] rel;
@@ -128,7 +137,25 @@ module sy_fetch_pa
       runs_to_end[e] = 1'b1;
       end_after = 1'b0;
       end_before = 1'b0;
+      ctl_here[e] = 1'b0;
+      ctl_major_here[e] = '0;
+      ctl_n_here[e] = 1'b0;
+      ctl_tail[e] = 1'b0;
+      ctl_major_tail[e] = '0;
+      ctl_n_tail[e] = 1'b0;
       for (int unsigned k = 0; k < ISSUE_W; k++) begin
+        if (line_ops[k].cls == CLS_CTL) begin
+          if (OFF_W'(k) >= pc_offset && !end_after) begin
+            ctl_here[e] = 1'b1;
+            ctl_major_here[e] |= line_ops[k].major;
+            ctl_n_here[e] |= line_ops[k].body[18];
+          end
+          if (OFF_W'(k) < pc_offset && !end_before) begin
+            ctl_tail[e] = 1'b1;
+            ctl_major_tail[e] |= line_ops[k].major;
+            ctl_n_tail[e] |= line_ops[k].body[18];
+          end
+        end
         if (OFF_W'(k) >= pc_offset && !line_ops[k].par) begin
           cross_from[e] = 1'b0;
           runs_to_end[e] = 1'b0;
@@ -214,6 +241,9 @@ module sy_fetch_pa
   logic                next_tag_ok;
   logic                crosses;
   logic                delay_lines_ok;
+  logic                fifo_ctl;
+  logic [         2:0] fifo_ctl_major;
+  logic                fifo_ctl_n;
 
   // The packet at the pc and the one after it ask only for the lines they
   // span. The second one runs into the third line only when the first one
@@ -226,6 +256,9 @@ module sy_fetch_pa
     next_tag_ok    = 1'b0;
     crosses        = 1'b0;
     delay_lines_ok = 1'b0;
+    fifo_ctl       = 1'b0;
+    fifo_ctl_major = '0;
+    fifo_ctl_n     = 1'b0;
     for (int unsigned e = 0; e < FB_LINES; e++) begin
       window[LINE_W-1:0] |= {LINE_W{sel0[e]}} & fb_data_i[e];
       window[LINE_W+:LINE_W] |= {LINE_W{sel1[e]}} & fb_data_i[e];
@@ -239,6 +272,11 @@ module sy_fetch_pa
            (next_in_stream[e] && next_line[e] && fb_data_valid_i[FB_AW'(e+1)])) &&
           (!(cross_from[e] && runs_to_end[FB_AW'(e+1)]) ||
            (third_in_stream[e] && third_line[e] && fb_data_valid_i[FB_AW'(e+2)]));
+      if (sel0[e]) begin
+        fifo_ctl |= ctl_here[e] || (cross_from[e] && ctl_tail[FB_AW'(e+1)]);
+        fifo_ctl_major |= ctl_major_here[e] | (cross_from[e] ? ctl_major_tail[FB_AW'(e+1)] : '0);
+        fifo_ctl_n |= ctl_n_here[e] || (cross_from[e] && ctl_n_tail[FB_AW'(e+1)]);
+      end
     end
   end
 
@@ -285,8 +323,6 @@ module sy_fetch_pa
   logic [      CNT_W-1:0]           lb_count;
   logic                             lb_long;
   logic [LOOP_SLOT_W-1:0]           peek_slot;
-  logic                             peek_valid;
-  logic [      TAG_W-1:0]           peek_tag;
   logic                             lb_hit;
   logic                             inval;
   logic                             slot_zero;
@@ -349,8 +385,6 @@ module sy_fetch_pa
   assign lb_ops = slot_zero ? first_ops : rest_ops;
   assign lb_count = slot_zero ? first_count : rest_count;
   assign lb_long = slot_zero ? first_long : rest_long;
-  assign peek_valid = slot_zero ? first_peek_valid : rest_peek_valid;
-  assign peek_tag = slot_zero ? first_peek_tag : rest_peek_tag;
 
   // PACKET SOURCE
   op_t  [ISSUE_W-1:0] src_ops;
@@ -397,10 +431,51 @@ module sy_fetch_pa
     end
   end
 
-  assign is_branch = has_ctl && (ctl_op.major == MJ_B || ctl_op.major == MJ_BREG);
-  assign is_setup  = has_ctl && (ctl_op.major == MJ_LOOP || ctl_op.major == MJ_LOOPI);
-  assign setup_imm = ctl_op.major == MJ_LOOPI;
-  assign setup_n   = ctl_op.body[18];
+  // A setup can hold the packet, which the delay-packet check waits on, so
+  // it is found from the flags of each buffer entry rather than from the
+  // assembled packet.
+  logic       first_ctl;
+  logic [2:0] first_ctl_major;
+  logic       first_ctl_n;
+  logic       rest_ctl;
+  logic [2:0] rest_ctl_major;
+  logic       rest_ctl_n;
+  logic       lb_ctl;
+  logic [2:0] lb_ctl_major;
+  logic       lb_ctl_n;
+  logic       setup_ctl;
+  logic [2:0] setup_major;
+
+  always_comb begin
+    first_ctl       = 1'b0;
+    first_ctl_major = '0;
+    first_ctl_n     = 1'b0;
+    rest_ctl        = 1'b0;
+    rest_ctl_major  = '0;
+    rest_ctl_n      = 1'b0;
+    for (int unsigned k = 0; k < ISSUE_W; k++) begin
+      if (CNT_W'(k) < first_count && first_ops[k].cls == CLS_CTL) begin
+        first_ctl = 1'b1;
+        first_ctl_major |= first_ops[k].major;
+        first_ctl_n |= first_ops[k].body[18];
+      end
+      if (CNT_W'(k) < rest_count && rest_ops[k].cls == CLS_CTL) begin
+        rest_ctl = 1'b1;
+        rest_ctl_major |= rest_ops[k].major;
+        rest_ctl_n |= rest_ops[k].body[18];
+      end
+    end
+  end
+
+  assign lb_ctl       = slot_zero ? first_ctl : rest_ctl;
+  assign lb_ctl_major = slot_zero ? first_ctl_major : rest_ctl_major;
+  assign lb_ctl_n     = slot_zero ? first_ctl_n : rest_ctl_n;
+  assign setup_ctl    = lb_hit ? lb_ctl : fifo_ctl;
+  assign setup_major  = lb_hit ? lb_ctl_major : fifo_ctl_major;
+  assign is_branch    = has_ctl && (ctl_op.major == MJ_B || ctl_op.major == MJ_BREG);
+  assign is_setup     = setup_ctl && (setup_major == MJ_LOOP || setup_major == MJ_LOOPI);
+  assign setup_imm    = ctl_op.major == MJ_LOOPI;
+  assign setup_n      = lb_hit ? lb_ctl_n : fifo_ctl_n;
 
   // Both addresses are added to the pc side by side, to keep one adder on the
   // path from the fetch buffer to the loop state.
@@ -494,18 +569,29 @@ module sy_fetch_pa
   // A BR target arrives a cycle after the commit. In the commit cycle PA
   // holds back the packet that would need it, and in the next cycle it takes
   // the target from the pending-branch register. A flush in that cycle wins.
-  logic             branch_commit;
-  logic             late_commit;
-  logic             late_q;  // a BR committed in the last cycle
-  logic             late_pc_q;  // and its target is the next packet
-  logic [SEQ_W-1:0] emitted_after;
-  logic [      1:0] remaining;
-  logic [ XLEN-1:0] eff_target;
+  logic                branch_commit;
+  logic                late_commit;
+  logic                late_q;  // a BR committed in the last cycle
+  logic                late_pc_q;  // and its target is the next packet
+  logic [BR_DELAY-1:0] commit_behind;  // the commit is k+1 packets behind PA
+  logic [         1:0] remaining;
+  logic [    XLEN-1:0] eff_target;
 
   assign branch_commit = commit_i.valid && commit_i.br_taken;
-  assign late_commit = branch_commit && commit_i.br_late;
-  assign emitted_after = seq_q - commit_i.seq - SEQ_W'(1);
-  assign remaining = (emitted_after >= SEQ_W'(BR_DELAY)) ? 2'd0 : 2'(BR_DELAY) - emitted_after[1:0];
+  assign late_commit   = branch_commit && commit_i.br_late;
+
+  // The commit tag is matched against the few distances that leave delay
+  // packets to assemble, to keep a subtraction off the commit path.
+  always_comb begin
+    remaining = 2'd0;
+    for (int unsigned k = 0; k < BR_DELAY; k++) begin
+      commit_behind[k] = commit_i.seq == seq_q - SEQ_W'(k + 1);
+      if (commit_behind[k]) begin
+        remaining = 2'(BR_DELAY - k);
+      end
+    end
+  end
+
   assign eff_left = branch_commit ? remaining : branch_left_q;
 
   always_comb begin
@@ -776,12 +862,16 @@ module sy_fetch_pa
   // without waiting for fetch. A packet held by a loop decision that waits for
   // EX1 also lets the branch go, because only a commit can release that hold.
   logic first_follows;
+  logic first_peek_ok;
+  logic rest_peek_ok;
   logic peek_ok;
   logic two_ready;
   logic held_by_ex1;
 
   assign first_follows = ex_valid_i && queue_q[0].valid && ex_seq_i == queue_q[0].seq - SEQ_W'(1);
-  assign peek_ok = peek_valid && peek_tag == seq_pc[2+:TAG_W] && cur_slot < SP_W'(LOOP_SLOTS - 1);
+  assign first_peek_ok = first_peek_valid && first_peek_tag == pc_q[2+:TAG_W] + TAG_W'(first_count);
+  assign rest_peek_ok = rest_peek_valid && rest_peek_tag == pc_q[2+:TAG_W] + TAG_W'(rest_count);
+  assign peek_ok = (slot_zero ? first_peek_ok : rest_peek_ok) && cur_slot < SP_W'(LOOP_SLOTS - 1);
   assign two_ready = emit_ok && !end_packet && branch_left_q == 2'd0 &&
                      (lb_hit ? peek_ok : delay_lines_ok);
   assign held_by_ex1 = run_i && !resteer_q && avail && loop_stall;
@@ -803,6 +893,9 @@ module sy_fetch_pa
   `SY_ASSERT(pop_within_buffer, pop_o <= fb_count_i)
   `SY_ASSERT(select_matches_hit, sel0 == FB_LINES'(1) << (fb_head_i + hit_rel))
   `SY_ASSERT(cross_matches_align, crosses == align_cross)
+  `SY_ASSERT(
+      setup_matches_packet,
+      {is_setup, setup_n} == {has_ctl && (ctl_op.major == MJ_LOOP || ctl_op.major == MJ_LOOPI), ctl_op.body[18]})
   `SY_ASSERT(issued_tracks_ex1, issued_in_ex_q |-> ex_valid_i && ex_seq_i == issued_seq_q)
   `SY_ASSERT(capture_slot_legal, capture |-> slot_free)
   `SY_ASSERT(overflow_raised, emit && overflow |-> pkt_new.exc)
