@@ -407,7 +407,10 @@ module sy_fetch_pa
   assign seq_pc = pc_q + {{(XLEN - CNT_W - 2) {1'b0}}, src_count, 2'b00};
 
   // PRE-DECODE
+  // Only the major and body fields of the picked control op are read.
+  /* verilator lint_off UNUSEDSIGNAL */
   op_t                ctl_op;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic               has_ctl;
   logic               is_branch;
   logic               is_setup;
@@ -420,62 +423,57 @@ module sy_fetch_pa
   logic               move_n;
   logic [CREG_AW-1:0] move_creg;
 
+  // Each source is reduced to its control op before the source is picked,
+  // so the late loop-buffer hit selects one op rather than the packet.
+  op_t                first_ctl_op;
+  logic               first_ctl;
+  op_t                rest_ctl_op;
+  logic               rest_ctl;
+  op_t                align_ctl_op;
+  logic               align_ctl;
+  op_t                lb_ctl_op;
+  logic               lb_ctl;
+
   always_comb begin
-    ctl_op  = '0;
-    has_ctl = 1'b0;
+    first_ctl_op = '0;
+    first_ctl    = 1'b0;
+    rest_ctl_op  = '0;
+    rest_ctl     = 1'b0;
+    align_ctl_op = '0;
+    align_ctl    = 1'b0;
     for (int unsigned k = 0; k < ISSUE_W; k++) begin
-      if (src_valid[k] && src_ops[k].cls == CLS_CTL) begin
-        ctl_op  = ctl_op | src_ops[k];
-        has_ctl = 1'b1;
+      if (CNT_W'(k) < first_count && first_ops[k].cls == CLS_CTL) begin
+        first_ctl_op = first_ctl_op | first_ops[k];
+        first_ctl    = 1'b1;
+      end
+      if (CNT_W'(k) < rest_count && rest_ops[k].cls == CLS_CTL) begin
+        rest_ctl_op = rest_ctl_op | rest_ops[k];
+        rest_ctl    = 1'b1;
+      end
+      if (align_valid[k] && align_ops[k].cls == CLS_CTL) begin
+        align_ctl_op = align_ctl_op | align_ops[k];
+        align_ctl    = 1'b1;
       end
     end
   end
+
+  assign lb_ctl_op = slot_zero ? first_ctl_op : rest_ctl_op;
+  assign lb_ctl    = slot_zero ? first_ctl : rest_ctl;
+  assign ctl_op    = lb_hit ? lb_ctl_op : align_ctl_op;
+  assign has_ctl   = lb_hit ? lb_ctl : align_ctl;
 
   // A setup can hold the packet, which the delay-packet check waits on, so
   // it is found from the flags of each buffer entry rather than from the
   // assembled packet.
-  logic       first_ctl;
-  logic [2:0] first_ctl_major;
-  logic       first_ctl_n;
-  logic       rest_ctl;
-  logic [2:0] rest_ctl_major;
-  logic       rest_ctl_n;
-  logic       lb_ctl;
-  logic [2:0] lb_ctl_major;
-  logic       lb_ctl_n;
   logic       setup_ctl;
   logic [2:0] setup_major;
 
-  always_comb begin
-    first_ctl       = 1'b0;
-    first_ctl_major = '0;
-    first_ctl_n     = 1'b0;
-    rest_ctl        = 1'b0;
-    rest_ctl_major  = '0;
-    rest_ctl_n      = 1'b0;
-    for (int unsigned k = 0; k < ISSUE_W; k++) begin
-      if (CNT_W'(k) < first_count && first_ops[k].cls == CLS_CTL) begin
-        first_ctl = 1'b1;
-        first_ctl_major |= first_ops[k].major;
-        first_ctl_n |= first_ops[k].body[18];
-      end
-      if (CNT_W'(k) < rest_count && rest_ops[k].cls == CLS_CTL) begin
-        rest_ctl = 1'b1;
-        rest_ctl_major |= rest_ops[k].major;
-        rest_ctl_n |= rest_ops[k].body[18];
-      end
-    end
-  end
-
-  assign lb_ctl       = slot_zero ? first_ctl : rest_ctl;
-  assign lb_ctl_major = slot_zero ? first_ctl_major : rest_ctl_major;
-  assign lb_ctl_n     = slot_zero ? first_ctl_n : rest_ctl_n;
-  assign setup_ctl    = lb_hit ? lb_ctl : fifo_ctl;
-  assign setup_major  = lb_hit ? lb_ctl_major : fifo_ctl_major;
-  assign is_branch    = has_ctl && (ctl_op.major == MJ_B || ctl_op.major == MJ_BREG);
-  assign is_setup     = setup_ctl && (setup_major == MJ_LOOP || setup_major == MJ_LOOPI);
-  assign setup_imm    = ctl_op.major == MJ_LOOPI;
-  assign setup_n      = lb_hit ? lb_ctl_n : fifo_ctl_n;
+  assign setup_ctl   = lb_hit ? lb_ctl : fifo_ctl;
+  assign setup_major = lb_hit ? lb_ctl_op.major : fifo_ctl_major;
+  assign is_branch   = has_ctl && (ctl_op.major == MJ_B || ctl_op.major == MJ_BREG);
+  assign is_setup    = setup_ctl && (setup_major == MJ_LOOP || setup_major == MJ_LOOPI);
+  assign setup_imm   = ctl_op.major == MJ_LOOPI;
+  assign setup_n     = lb_hit ? lb_ctl_op.body[18] : fifo_ctl_n;
 
   // Both addresses are added to the pc side by side, to keep one adder on the
   // path from the fetch buffer to the loop state.
@@ -849,11 +847,11 @@ module sy_fetch_pa
   // loops are judged against its target.
   always_comb begin
     if (redirect_i.vec) begin
-      resume_pc = issued_in_ex_q ? issued_pc_q : restart_pc;
+      resume_pc = issued_in_ex_q ? issued_pc_q : vec_next_pc_i;
     end else if (redirect_i.br_pending != 2'd0) begin
       resume_pc = redirect_i.br_target;
     end else begin
-      resume_pc = restart_pc;
+      resume_pc = redirect_i.pc;
     end
   end
 
