@@ -20,6 +20,7 @@ FILE_TEST = {
     "sy_fetch_align": "branch",
     "sy_fetch_itcm": "dma_check",
     "sy_fetch_loop": "loops",
+    "sy_fetch_lookup": "loops",
     "sy_fetch_pa": "loops",
     "sy_loop_buffer": "loops",
     "sy_decode": "illegal",
