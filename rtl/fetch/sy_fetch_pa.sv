@@ -56,6 +56,7 @@ module sy_fetch_pa
 
   localparam int unsigned PC_W = $clog2(ITCM_BYTES);
   localparam int unsigned TAG_W = PC_W - 2;
+  localparam logic [XLEN-1:0] PC_MASK = XLEN'(ITCM_BYTES - 1);  // the PC wraps at the ITCM top
   localparam int unsigned OFF_W = $clog2(ISSUE_W);
   localparam int unsigned CNT_W = $clog2(ISSUE_W + 1);
   localparam int unsigned SP_W = LOOP_SLOT_W + 1;
@@ -366,7 +367,7 @@ module sy_fetch_pa
 
   assign branch_dest = jump_pc_q + {{(XLEN - 21) {jump_offset_q[18]}}, jump_offset_q, 2'b00};
   assign seq_base    = (commit_i.valid ? commit_i.seq : last_seq_q) + SEQ_W'(1);
-  assign restart_pc  = redirect_i.vec ? vec_next_pc_i : redirect_i.pc;
+  assign restart_pc  = (redirect_i.vec ? vec_next_pc_i : redirect_i.pc) & PC_MASK;
   assign vec_seq_o   = seq_base;
 
   sy_fetch_loop #(
@@ -481,7 +482,7 @@ module sy_fetch_pa
                 !(late_commit && remaining == 2'd1) && !late_pc_q;
   assign overflow = in_region && !lb_hit && !slot_free;
   assign capture = emit && in_region && !lb_hit && slot_free;
-  assign pc_after = (eff_left == 2'd1) ? eff_target : back ? back_pc : seq_pc;
+  assign pc_after = ((eff_left == 2'd1) ? eff_target : back ? back_pc : seq_pc) & PC_MASK;
 
   always_comb begin
     pkt_new          = '0;
@@ -610,9 +611,9 @@ module sy_fetch_pa
         end else begin
           branch_left_q <= eff_left;
           if (branch_commit && !commit_i.br_late && remaining == 2'd0) begin
-            pc_q <= commit_i.br_target;
+            pc_q <= commit_i.br_target & PC_MASK;
           end else if (late_pc_q) begin
-            pc_q <= br_target_i;
+            pc_q <= br_target_i & PC_MASK;
           end
         end
       end
