@@ -102,7 +102,7 @@ that covers it, or says that none exists yet.
      - Reviewed after it was built: a DMA write to a line held in the side buffer marks it stale and has it fetched again before the handler's first packet leaves PA. A DMA that writes the vector line back to back (FIXED bursts, one beat a cycle) makes every refetch stale again, so interrupt entry has no bound.
      - high
      - The side buffer keeps the words it read until the take or the end of the request, as the fetch buffer keeps a line, and drops them when the request ends. Its read goes ahead of a PA refetch at F0, so it waits only for ITCM arbitration and the handler reaches EX1 by cycle 9 without a shadow.
-     - ``irq_entry_contended`` (vector lines rewritten once, and one line twelve times in single beats); a FIXED burst one beat a cycle needs a testbench option and is not written
+     - ``irq_entry_fixed_dma`` (FIXED bursts one beat a cycle into the vector line, full and narrow beats), ``irq_vector_rewrite``, ``irq_entry_contended`` (vector lines rewritten once, and one line twelve times in single beats)
    * - 18
      - Proposed change: a move to LE keeps the loop buffer. After LE moves to an earlier packet, the last pass falls through to a packet whose line the fetch buffer no longer holds, because it holds the lines after the old end, so the exit waits for a refetch.
      - medium
@@ -127,4 +127,9 @@ that covers it, or says that none exists yet.
      - Proposed change, case 17's fix: an irq is prioritized in cycle 2 during a branch shadow whose delay packets wait on scalar bank conflicts, and a MVC to ISTP in the third delay packet commits in cycle 13. The side-buffer copy is dropped and read again with the new ISTP, so the handler reaches EX1 in cycle 18, or 21 with ITCM contention.
      - medium
      - A move to ISTP in a delay packet is an illegal packet.
-     - ``illegal`` (a move to ISTP in the second delay packet)
+     - ``illegal`` (a move to ISTP in the second delay packet), ``irq_istp_shadow`` (a move to ISTP in the third delay packet after the interrupt is prioritized)
+   * - 23
+     - Proposed change: a branch packet commits once the lines that its second and third delay packets occupy are in the fetch buffer. The review found no fault. After it was built, a B seven one-op packets after a redirect to a line start, with its second and third delay packets in the second line of the fetch pair, commits at once on the large and mid-span builds, but its third delay packet reaches EX1 one cycle late.
+     - low
+     - None yet. Results match the model and the target is as late as under the old rule, which held the branch one cycle in EX1 instead.
+     - ``branch_after_hold`` (case vld_4_1, a listed known issue), ``branch_redirect_timing``, ``branch_delay_lines``
