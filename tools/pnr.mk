@@ -3,13 +3,11 @@ LAYPNR ?= laypnr
 # LAYOUT
 # The stock flow runs each block from syn/config.mk with the router in place of
 # openroad. Synthesis makes the netlist, which is put where the flow's own
-# synthesis would leave it, and -o keeps the flow from making it again. The
-# router's own hook after the floorplan has the virtual port clock of the SDC
-# follow the tree.
+# synthesis would leave it, and -o keeps the flow from making it again.
 PNR_DIR := $(WORK_DIR)/pnr
 PNR_THREADS ?= 4
 PNR_CONFIG := syn/config.mk
-PNR_INPUTS := $(PNR_CONFIG) $(SYNTH_SDC) $(wildcard syn/*.tcl) tools/port_clock.tcl
+PNR_INPUTS := $(PNR_CONFIG) $(SYNTH_SDC) $(wildcard syn/*.tcl)
 
 pnr_top = $(notdir $(1))
 pnr_results = $(abspath $(PNR_DIR))/$(1)/results/asap7/$(notdir $(1))/base
@@ -22,7 +20,7 @@ $(PNR_DIR)/%/flow.ok: $(SYNTH_DIR)/%/run.ok $(PNR_INPUTS)
 	@cp $(SYNTH_SDC) $(call pnr_results,$*)/1_2_yosys.sdc
 	@if $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile finish \
 	    DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) WORK_HOME=$(abspath $(@D)) \
-	    DESIGN_NAME=$(call pnr_top,$*) POST_FLOORPLAN_TCL=$(abspath tools/port_clock.tcl) \
+	    DESIGN_NAME=$(call pnr_top,$*) \
 	    SYNTH_NETLIST_FILES=$(call pnr_results,$*)/1_2_yosys.v \
 	    OPENROAD_EXE=$(shell command -v $(LAYPNR)) NUM_CORES=$(PNR_THREADS) \
 	    -o $(call pnr_results,$*)/1_2_yosys.v -o $(call pnr_results,$*)/1_2_yosys.sdc \
