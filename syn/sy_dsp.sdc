@@ -27,6 +27,15 @@ set_input_delay -clock clk {*}$reference -min 0.0 $data_inputs
 set_output_delay -clock clk {*}$reference -max $output_max [all_outputs]
 set_output_delay -clock clk {*}$reference -min 0.0 [all_outputs]
 
+# TRACE PORTS
+# The trc_* outputs of a unit feed only the commit monitor of the testbench.
+# The core leaves them open and synthesis removes them, so their paths carry
+# no function in the chip and are not timed.
+set trace_ports [get_ports -quiet trc_*]
+if {[llength $trace_ports] > 0} {
+  set_false_path -to $trace_ports
+}
+
 # RESET
 # rst_ni is asynchronous at the top and reaches only the reset synchronizer.
 # The reset net is unbuffered until placement builds its tree, so only data
