@@ -9,6 +9,10 @@ PNR_THREADS ?= 4
 PNR_CONFIG := syn/config.mk
 PNR_INPUTS := $(PNR_CONFIG) $(SYNTH_SDC) $(wildcard syn/*.tcl)
 
+# The stock flow is not safe under -j, so it always runs with one job. The
+# netlists of synthesis are kept after a layout.
+.PRECIOUS: $(SYNTH_DIR)/%/run.ok
+
 pnr_top = $(notdir $(1))
 pnr_results = $(abspath $(PNR_DIR))/$(1)/results/asap7/$(notdir $(1))/base
 
@@ -18,7 +22,7 @@ $(PNR_DIR)/%/flow.ok: $(SYNTH_DIR)/%/run.ok $(PNR_INPUTS)
 	@echo "layout: $*"
 	@cp $(<D)/$(call pnr_top,$*).v $(call pnr_results,$*)/1_2_yosys.v
 	@cp $(SYNTH_SDC) $(call pnr_results,$*)/1_2_yosys.sdc
-	@if $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile finish \
+	@if $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile finish \
 	    DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) WORK_HOME=$(abspath $(@D)) \
 	    DESIGN_NAME=$(call pnr_top,$*) \
 	    SYNTH_NETLIST_FILES=$(call pnr_results,$*)/1_2_yosys.v \
