@@ -46,14 +46,18 @@ synth: $(SYNTH_REPORT)
 # LAYOUT
 # The small build is laid out whole and the large build unit by unit. A large
 # unit past 40,000 cells is laid out by its submodules (fetch, vector issue),
-# with narrower vectors or with fewer slots, as the build names below say.
+# with narrower vectors or with fewer slots, as the build names below say. The
+# fetch buffer and line select are laid out in the whole fetch at four slots,
+# and the vector load-store unit with 128-bit vectors over 32-bit banks.
 PARAMS_large-v256 := $(patsubst -GVLEN=%,-GVLEN=256,$(PARAMS_large))
 PARAMS_large-v128 := $(patsubst -GVLEN=%,-GVLEN=128,$(PARAMS_large))
 PARAMS_large-i4 := $(patsubst -GISSUE_W=%,-GISSUE_W=4,$(PARAMS_large))
+PARAMS_large-v128-w32 := $(patsubst -GDTCM_BANK_W=%,-GDTCM_BANK_W=32,$(PARAMS_large-v128))
 PNR_BLOCKS := small/sy_dsp \
               $(addprefix large/,sy_dispatch sy_scalar_rf sy_pred_rf sy_salu sy_branch sy_sls \
                 sy_vcap sy_ctrl sy_vq sy_dtcm sy_dma_slave sy_fetch_itcm sy_fetch_align) \
-              large-i4/sy_fetch_pa $(addprefix large-v256/,sy_valu sy_vperm) large-v128/sy_vmac
+              $(addprefix large-i4/,sy_fetch_pa sy_fetch) $(addprefix large-v256/,sy_valu sy_vperm) \
+              large-v128/sy_vmac large-v128-w32/sy_vlsu
 PNR_REPORT := $(PNR_DIR)/summary.txt
 SYNTH_STAGED ?= $(PNR_BLOCKS)
 
