@@ -9,11 +9,12 @@ macros have a single library, so the same macro timing is used at both
 corners.
 
 The synthesis figures were measured on the RTL of commit ``ce7065b`` by
-``make synth``, with the flow of the same commit. The layout, equivalence and
-netlist-check figures were measured on the RTL of commit ``d20d0db`` with the
-flow of commit ``031e541``, by the make target that each table names. The RTL
-after ``d20d0db`` has not been laid out or checked for equivalence, and its
-netlist has not been simulated.
+``make synth``, with the flow of the same commit. The layout figures were
+measured on the RTL of ``ce7065b`` as well, with the flow that the Layout
+section names. The equivalence and netlist-check figures were measured on the
+RTL of commit ``d20d0db`` with the flow of commit ``031e541``, by the make
+target that each table names. The RTL after ``d20d0db`` has not been checked
+for equivalence, and its netlist has not been simulated.
 
 Constraints
 -----------
@@ -25,6 +26,22 @@ One SDC, ``syn/sy_dsp.sdc``, serves synthesis and layout of every block.
   minimum delay of 0. Every output has a maximum delay of 706 ps and a minimum
   delay of 0, so an output must be stable from the clock edge (hold) and must
   be valid 706 ps before the next edge (setup).
+- The port delays count from the arrival of ``clk_i`` at the clock pin of one
+  register of the block (``-reference_pin``, the first edge-triggered register
+  that the netlist lists). The logic beyond a port runs from registers on a
+  tree balanced with the block's own, so its edge comes with the tree latency
+  and not at ``clk_i``. Counted from ``clk_i``, a unit laid out alone would see
+  its whole tree latency as skew on every port path, which hurts hold at the
+  inputs and setup at the outputs. The reference pin follows the tree at each
+  corner, which a virtual clock with one source latency cannot do. Before the
+  clock tree step, and in synthesis, the reference pin sees the ideal clock
+  edge. A block without registers (``sy_salu``, ``sy_valu``, ``sy_vperm``,
+  ``sy_vcap``, ``sy_fetch_align``) has no tree and counts from ``clk_i``.
+- The ``trc_*`` outputs of ``sy_dtcm`` and ``sy_vissue`` are false paths. They
+  feed only the commit monitor of the testbench, the core leaves them open,
+  and synthesis removes them at the top. Laid out alone, ``sy_dtcm`` otherwise
+  times a port-to-port path from the DMA read request to its trace of the bank
+  write data that has no function in the chip.
 - ``rst_ni`` is a false path, and so are the asynchronous set and clear pins of
   the registers. The reset net has no buffer tree before placement, so only
   data pins are timed until then. The layout drops the exception on the clear
@@ -250,14 +267,23 @@ core.
 Layout
 ------
 
-The figures of this section were measured on the RTL of ``d20d0db``.
+The figures of this section were measured on the RTL of ``ce7065b`` with the
+flow (``syn/`` and ``tools/``) of ``ec199a4``, by the per-block targets
+``make build/pnr/<build>/<unit>/flow.ok`` and the table of ``make pnr``. The
+small build whole and ``sy_dtcm`` ran before the last change of that flow,
+which only has the flow's own make run with one job. The small build whole
+was laid out with the SDC of ``cce1f83``, which lacks only the trace-port
+exception described under Constraints. The small build has no such port, so
+its constraints are the same, and ``make pnr`` was given
+``-o build/synth/small/sy_dsp/run.ok`` so that it did not synthesize it again.
 
 ``make pnr`` synthesizes each block and runs the router under the stock
 OpenROAD-flow-scripts flow from ``syn/config.mk`` and ``syn/sy_dsp.sdc``, from
 floorplan to the final report. The small build is laid out whole. The large
 build is laid out unit by unit, and a large unit that has more than 40,000
 cells after synthesis is laid out by its submodules, with fewer vector lanes
-or with fewer slots:
+or with fewer slots. Every reduced parameter stays inside the span between
+the small and the large build.
 
 .. list-table:: Blocks of ``make pnr``
    :header-rows: 1
@@ -268,7 +294,7 @@ or with fewer slots:
      - Why
    * - small ``sy_dsp``
      - small build
-     - 166,335
+     - 163,095
      - whole build
    * - large ``sy_dispatch``, ``sy_scalar_rf``, ``sy_pred_rf``, ``sy_salu``,
        ``sy_branch``, ``sy_sls``, ``sy_vcap``, ``sy_ctrl``, ``sy_vq``,
@@ -279,26 +305,37 @@ or with fewer slots:
    * - large ``sy_fetch_itcm``, ``sy_fetch_align``
      - large build
      - 3,037 and 987
-     - submodules of ``sy_fetch`` (61,146 cells)
-   * - ``sy_fetch_pa``
+     - submodules of ``sy_fetch`` (60,467 cells)
+   * - large-i4 ``sy_fetch_pa``
      - large build with ``ISSUE_W=4``
-     - 30,539
+     - 29,923
      - 48,921 cells at ``ISSUE_W=8``
-   * - ``sy_valu``, ``sy_vperm``
+   * - large-i4 ``sy_fetch``
+     - large build with ``ISSUE_W=4``
+     - 37,846
+     - fetch buffer and line select, which lie outside the submodules
+   * - large-v256 ``sy_valu``, ``sy_vperm``
      - large build with ``VLEN=256``
-     - 24,246 and 7,830
-     - submodules of ``sy_vissue`` (613,797 cells)
-   * - ``sy_vmac``
+     - 9,644 and 7,830
+     - submodules of ``sy_vissue`` (556,953 cells)
+   * - large-v128 ``sy_vmac``
      - large build with ``VLEN=128``
-     - 29,096
-     - 57,331 cells at ``VLEN=256``
+     - 30,823
+     - submodule of ``sy_vissue``
+   * - large-v128-w32 ``sy_vlsu``
+     - large build with ``VLEN=128`` and ``DTCM_BANK_W=32``
+     - 34,849
+     - 490,949 cells large, 65,777 with ``VLEN=256`` over 32-bit banks
 
-Two parts of the large build are not laid out at any size. The fetch buffer
-and line select of ``sy_fetch`` lie outside its submodules, and the vector
-register file and issue stages of ``sy_vissue`` lie outside the VALU, permute
-and MAC units. ``sy_vlsu`` has 162,650 cells even with 256-bit vectors, because
-its size follows the 16 banks of 128 bits, and is not laid out in the large
-build either. All three are laid out in the small build whole.
+The load-store unit grows with the product of the vector width and the row of
+all DTCM banks, so it keeps the 16 banks of the large build and is laid out
+with 128-bit vectors over 32-bit banks. The vector register file and issue
+stages of ``sy_vissue`` are still not laid out in the large build. They lie
+outside the VALU, permute and MAC units, and ``sy_vissue`` holds all three, so
+even at ``VLEN=128`` it is above 40,000 cells (the VMAC alone has 30,823
+there). It was not synthesized at that size for this note. Splitting the
+register file and issue stages into a module of their own would let them be
+laid out alone. They are laid out in the small build whole.
 
 The config sets the slow and fast corners with the macro libraries behind the
 cell libraries, a 45% core utilization and a 60% placement density, and a
@@ -318,9 +355,7 @@ section or a line that it cannot read fails the target, and so does a block
 that misses.
 
 The table gives the figures of the routed blocks after extraction.
-Utilization is the area of the cells and macros over the core area. The
-small build whole passes at both corners with 139.5 ps of setup slack at the
-slow corner, no DRC violation and no unrouted net.
+Utilization is the area of the cells and macros over the core area.
 
 .. list-table:: Routed blocks, ``make pnr``
    :header-rows: 1
@@ -338,158 +373,158 @@ slow corner, no DRC violation and no unrouted net.
      - Unrouted
      - Result
    * - small ``sy_dsp``
-     - 188,514
+     - 179,086
      - 16
-     - 63,124
-     - 47%
-     - 139.5
-     - 56.1
-     - 1002.6
-     - 28.3
-     - 0
-     - 0
-     - pass
-   * - large ``sy_dispatch``
-     - 18,889
-     - 0
-     - 2,130
-     - 55%
-     - 204.5
-     - 76.0
-     - 765.1
-     - 17.8
-     - 0
-     - 0
-     - pass
-   * - large ``sy_scalar_rf``
-     - 9,724
-     - 0
-     - 1,363
-     - 58%
-     - 956.6
-     - 62.2
-     - 1324.4
-     - 11.1
-     - 0
-     - 0
-     - pass
-   * - large ``sy_pred_rf``
-     - 100
-     - 0
-     - 10
-     - 85%
-     - 1471.9
-     - 16.3
-     - 1566.7
+     - 62,554
+     - 46%
+     - 186.1
+     - 23.8
+     - 1012.3
      - 5.3
      - 0
      - 0
      - pass
+   * - large ``sy_dispatch``
+     - 17,574
+     - 0
+     - 2,131
+     - 37%
+     - 346.2
+     - 30.6
+     - 836.8
+     - 9.7
+     - 0
+     - 0
+     - pass
+   * - large ``sy_scalar_rf``
+     - 20,807
+     - 0
+     - 2,766
+     - 53%
+     - 224.1
+     - 16.9
+     - 587.8
+     - 4.5
+     - 0
+     - 0
+     - pass
+   * - large ``sy_pred_rf``
+     - 92
+     - 0
+     - 9
+     - 79%
+     - 1505.9
+     - 20.2
+     - 1579.6
+     - 8.7
+     - 0
+     - 0
+     - pass
    * - large ``sy_salu``
-     - 4,260
+     - 1,798
      - 0
-     - 468
-     - 36%
-     - -159.7
+     - 201
+     - 50%
+     - 49.8
      - 0.0
-     - 401.7
+     - 506.8
      - 0.0
      - 0
      - 0
-     - FAIL
+     - pass
    * - large ``sy_branch``
-     - 2,888
+     - 3,008
      - 0
-     - 300
+     - 309
      - 10%
-     - 354.3
-     - 0.0
-     - 658.3
-     - 0.0
+     - 379.2
+     - 15.2
+     - 665.4
+     - 6.6
      - 0
      - 0
      - pass
    * - large ``sy_sls``
-     - 4,906
+     - 2,333
      - 0
-     - 574
-     - 17%
-     - 68.9
-     - 42.6
-     - 514.6
-     - 12.3
+     - 306
+     - 38%
+     - 165.2
+     - 11.1
+     - 567.2
+     - 5.0
      - 0
      - 0
      - pass
    * - large ``sy_vcap``
-     - 4,778
+     - 1,702
      - 0
-     - 515
-     - 12%
-     - 162.8
+     - 153
+     - 11%
+     - 64.9
      - 0.0
-     - 557.0
+     - 516.6
      - 0.0
      - 0
      - 0
      - pass
    * - large ``sy_ctrl``
-     - 5,299
+     - 3,826
      - 0
-     - 656
-     - 20%
-     - 118.4
-     - 52.4
-     - 543.8
-     - 16.5
+     - 534
+     - 10%
+     - 128.6
+     - 10.8
+     - 545.7
+     - 4.7
      - 0
      - 0
      - pass
    * - large ``sy_vq``
-     - 29,690
+     - 26,253
      - 0
-     - 4,057
-     - 52%
-     - 913.0
-     - 89.3
-     - 1259.9
-     - 21.3
+     - 3,790
+     - 48%
+     - 1042.9
+     - 29.0
+     - 1344.1
+     - 7.8
      - 0
      - 0
      - pass
    * - large ``sy_dtcm``
-     - 72,894
+     - 48,233
      - 64
-     - 97,542
-     - 47%
-     - -191.5
-     - -715.6
-     - 322.2
-     - -416.7
+     - 95,280
+     - 46%
+     - 56.7
+     - 18.1
+     - 483.6
+     - 10.2
      - 0
      - 0
-     - FAIL
+     - pass
    * - large ``sy_dma_slave``
-     - 9,274
+     - 7,122
      - 0
-     - 1,108
-     - 61%
-     - 657.7
-     - 59.8
-     - 808.6
-     - 14.3
+     - 934
+     - 51%
+     - 814.5
+     - 14.2
+     - 874.2
+     - 3.4
      - 0
      - 0
      - pass
    * - large ``sy_fetch_itcm``
-     - 9,066
+     - 5,105
      - 16
-     - 23,433
+     - 23,067
      - 46%
-     - 258.8
-     - 82.0
-     - 686.8
-     - 39.2
+     - 764.7
+     - 14.3
+     - 853.2
+     - 5.1
      - 0
      - 0
      - pass
@@ -506,26 +541,38 @@ slow corner, no DRC violation and no unrouted net.
      - 0
      - pass
    * - large-i4 ``sy_fetch_pa``
-     - 40,322
+     - 34,580
      - 0
-     - 5,389
-     - 54%
-     - -148.5
-     - 45.2
-     - 397.6
-     - 19.6
+     - 4,877
+     - 50%
+     - -209.9
+     - 27.0
+     - 370.8
+     - 8.2
      - 0
      - 0
      - FAIL
-   * - large-v256 ``sy_valu``
-     - 25,977
+   * - large-i4 ``sy_fetch``
+     - 44,333
+     - 16
+     - 28,656
+     - 46%
+     - 136.0
+     - 27.2
+     - 569.3
+     - 9.2
      - 0
-     - 2,737
-     - 48%
-     - 42.0
-     - 91.4
-     - 502.6
-     - 43.5
+     - 0
+     - pass
+   * - large-v256 ``sy_valu``
+     - 10,967
+     - 0
+     - 1,151
+     - 50%
+     - 85.2
+     - 87.9
+     - 527.1
+     - 43.4
      - 0
      - 0
      - pass
@@ -542,23 +589,35 @@ slow corner, no DRC violation and no unrouted net.
      - 0
      - pass
    * - large-v128 ``sy_vmac``
-     - 34,728
+     - 33,751
      - 0
-     - 4,552
+     - 4,550
+     - 48%
+     - 433.1
+     - 32.1
+     - 1062.6
+     - 12.0
+     - 0
+     - 0
+     - pass
+   * - large-v128-w32 ``sy_vlsu``
+     - 40,049
+     - 0
+     - 4,616
      - 50%
-     - 136.8
-     - 70.1
-     - 894.2
-     - 31.5
+     - 217.4
+     - 27.1
+     - 797.5
+     - 8.1
      - 0
      - 0
      - pass
 
-Three blocks miss, and each was laid out once with the flow of ``031e541`` and
-is left to the RTL. ``sy_salu`` and ``sy_fetch_pa`` miss by their port-to-port
-paths at the slow corner.
+Every block passes except ``sy_fetch_pa`` with four slots. The whole fetch
+at four slots passes, with 136.0 ps of setup slack at the slow corner on its
+path to ``dly_ok_o``, which there starts at a register.
 
-.. list-table:: Failing paths of the routed blocks, ``make pnr`` on ``d20d0db``
+.. list-table:: Failing paths of the routed blocks, ``make pnr`` on ``ce7065b``
    :header-rows: 1
 
    * - Block
@@ -566,68 +625,39 @@ paths at the slow corner.
      - End
      - Corner
      - Slack (ps)
-   * - large ``sy_salu``
-     - ``op_i[36]``
-     - ``res_o[33]``
-     - WC setup
-     - -159.7
-   * - ``sy_fetch_pa`` with four slots
+   * - large-i4 ``sy_fetch_pa``
      - ``fb_head_i[2]``
      - ``dly_ok_o``
      - WC setup
-     - -148.5
-   * - large ``sy_dtcm``
-     - not traced
-     - ``trc_mem_data_o[1033]``
-     - WC setup
-     - -191.5
-   * - large ``sy_dtcm``
-     - not traced
-     - ``g_bank[0].u_bank.merge_data_q[101]``
-     - WC hold
-     - -715.6
-   * - large ``sy_dtcm``
-     - ``rst_ni``
-     - ``g_bank[7].u_bank.merge_q`` (removal)
-     - WC hold
-     - -191.1
-   * - large ``sy_dtcm``
-     - not traced
-     - ``g_bank[0].u_bank.merge_data_q[101]``
-     - BC hold
-     - -416.7
+     - -209.9
 
-``sy_salu`` holds no registers. Alone it is timed from port to port between
-the two 30% budgets, which leaves 941 ps, and the 32-bit adder and shifter
-paths took longer than that at the slow corner. In the core the SALU sits
-between the EX1 operand registers and the scalar write registers with the
-whole period. The ``sy_salu`` of ``ce7065b`` meets both synthesis figures but
-has not been laid out.
+``sy_fetch_pa`` with four slots misses on the same path as on ``d20d0db``
+(-148.5 ps then), from the fetch buffer head select to the delay-packet check,
+here timed from port to port. Synthesis of the block misses its estimate by
+312 ps, on the path from ``fb_tag_i[81]`` to ``dly_ok_o``.
 
-``sy_fetch_pa``, laid out with four slots, misses by 148.5 ps at the slow
-corner on the path from the input ``fb_head_i[2]`` to the output ``dly_ok_o``.
-This is the fetch buffer head select, here timed from port to port. The
-block missed by the synthesis estimate of ``d20d0db`` as well (-265.9 ps, from
-``fb_tag_i[45]`` to ``dly_ok_o``).
+The three blocks that missed on ``d20d0db`` were laid out a second time:
 
-``sy_dtcm`` misses too, by -191.5 ps of setup and -715.6 ps of hold at the
-slow corner and -416.7 ps of hold at the fast one. After its clock tree step
-11,169 endpoints missed hold by up to 777 ps, and hold repair stopped at its
-buffer limit with 10,677 buffers inserted, which in turn cost setup.
-The worst hold endpoint (``g_bank[0].u_bank.merge_data_q[101]``) sees a clock
-latency near 790 ps at the slow corner, and the reset removal paths start at
-``rst_ni``, whose minimum delay of 0 is counted from the ideal clock edge.
-Where a path starts at a port, the tree latency behind it counts in full
-against hold, while in the core the same path starts at a register on the
-same tree. The start of the worst data hold path was not traced for this
-note. The unit needs port delays that follow the tree latency, which the SDC
-does not give yet.
+- ``sy_dtcm`` passes with the port delays counted from a register's clock pin.
+  On ``d20d0db`` its ports were timed from ``clk_i``, so the tree latency
+  behind every port path counted as skew, and the unit missed by -191.5 ps of
+  setup and -715.6 ps of hold at the slow corner after hold repair had stopped
+  at its buffer limit. Now hold repair after the clock tree step found 63
+  endpoints and inserted 265 buffers. The tree of this run spans 330 to 692 ps
+  of latency at the slow corner, as the clock tree report gives it. The setup
+  miss on ``trc_mem_data_o`` was a port-to-port path from the DMA read
+  request, and the trace ports are no longer timed (see Constraints).
+- ``sy_salu`` passes on ``ce7065b`` with 49.8 ps of setup slack at the slow
+  corner, with no change to its RTL. It holds no registers and is timed from
+  port to port between the two 30% budgets, which leaves 941 ps.
+- ``sy_fetch_pa`` with four slots was laid out again on ``ce7065b``. The
+  changes to its delay-packet check had not been merged when this note was
+  written, so they have not been laid out.
 
-The run times below were taken with two to four threads a block on a
-shared machine whose load average stood between 60 and 150 on its eight cores,
-so the wall times are far above what a quiet machine gives. The CPU times are
-the better guide. The small build whole needed 25 minutes of CPU, and every
-large block 6 minutes or less.
+The run times below were taken with one or two threads a block on a shared
+machine whose load average stood between 40 and 65 on its eight cores, so the
+wall times are far above what a quiet machine gives. The CPU times are the
+better guide.
 
 .. list-table:: Run time of each layout, from the flow's logs
    :header-rows: 1
@@ -636,59 +666,65 @@ large block 6 minutes or less.
      - Wall (min)
      - CPU (min)
    * - small ``sy_dsp``
-     - 47.7
-     - 25.3
+     - 56.2
+     - 23.7
    * - large ``sy_dispatch``
-     - 6.5
-     - 2.1
+     - 2.4
+     - 2.3
    * - large ``sy_scalar_rf``
-     - 4.5
-     - 1.3
+     - 4.2
+     - 4.1
    * - large ``sy_pred_rf``
-     - 2.8
+     - 0.3
      - 0.3
    * - large ``sy_salu``
-     - 5.9
-     - 0.9
+     - 1.5
+     - 0.5
    * - large ``sy_branch``
-     - 3.4
+     - 0.7
      - 0.7
    * - large ``sy_sls``
-     - 3.6
-     - 0.9
+     - 0.5
+     - 0.4
    * - large ``sy_vcap``
-     - 2.2
-     - 0.8
+     - 0.3
+     - 0.3
    * - large ``sy_ctrl``
-     - 3.7
+     - 0.8
      - 0.8
    * - large ``sy_vq``
-     - 6.3
-     - 2.4
+     - 2.0
+     - 2.0
    * - large ``sy_dtcm``
-     - 44.9
-     - 23.2
+     - 45.3
+     - 19.7
    * - large ``sy_dma_slave``
-     - 5.1
+     - 0.8
      - 0.7
    * - large ``sy_fetch_itcm``
-     - 9.2
-     - 2.3
+     - 2.0
+     - 1.9
    * - large ``sy_fetch_align``
-     - 1.2
+     - 0.5
      - 0.4
    * - large-i4 ``sy_fetch_pa``
-     - 9.6
-     - 4.3
+     - 3.7
+     - 3.6
+   * - large-i4 ``sy_fetch``
+     - 5.2
+     - 5.2
    * - large-v256 ``sy_valu``
-     - 13.2
-     - 3.3
+     - 1.1
+     - 1.1
    * - large-v256 ``sy_vperm``
-     - 8.4
-     - 2.1
+     - 1.8
+     - 1.7
    * - large-v128 ``sy_vmac``
-     - 11.3
-     - 3.3
+     - 3.0
+     - 2.9
+   * - large-v128-w32 ``sy_vlsu``
+     - 4.8
+     - 4.6
 
 Equivalence
 -----------
