@@ -123,9 +123,10 @@ random:
 # FORMAL
 # Every task of every proof in dv/formal, four at a time. A failed, undecided
 # or timed-out task fails the target.
+FORMAL_JOBS ?= 4
 .PHONY: formal
 formal:
-	$(PYTHON) dv/formal/run.py --work-dir $(abspath $(WORK_DIR))/formal --jobs 4
+	$(PYTHON) dv/formal/run.py --work-dir $(abspath $(WORK_DIR))/formal --jobs $(FORMAL_JOBS)
 
 # COVERAGE
 # Verilator runs the suite and the random programs with line, branch and user
@@ -155,7 +156,7 @@ coverage:
 # Each row of the mutant table is applied to a copy of the committed RTL and
 # run against its own test on the small build.
 mutants:
-	$(PYTHON) dv/mutants/run.py --build small --seed 1 --jobs 4 --work-dir $(abspath $(WORK_DIR))/mutants
+	$(PYTHON) dv/mutants/run.py --build small --seed 1 --jobs $(if $(filter command line,$(origin JOBS)),$(JOBS),4) --work-dir $(abspath $(WORK_DIR))/mutants
 
 clean:
 	rm -rf $(WORK_DIR)

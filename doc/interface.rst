@@ -154,6 +154,9 @@ in EX1 is discarded and becomes the PC, and ``halted_o`` rises once the scalar
 pipe is quiescent, the vector queue is empty and the vector pipes are idle.
 ``run_i`` high again resumes at the PC. A ``step_i`` pulse while halted runs one
 packet, or a branch packet with its three delay packets, and halts again.
+A halt, after a step or on ``run_i`` low, is taken only at a boundary where an
+interrupt could be taken, so the empty EX1 cycle after a taken BR's third
+delay packet (Architecture, Commit) is never a stop point.
 
 Interrupts
 ----------
@@ -360,9 +363,11 @@ Where requests meet
    * - slave read and write channels to the same address
      - order free; a read that starts after the write response sees the write
    * - DMA write to an ITCM line already in the fetch buffer
-     - the fetch buffer keeps the old line until it refetches; the write invalidates the loop buffer
+     - the fetch buffer keeps the old line until it refetches; the write invalidates the loop buffer when the buffer still holds a packet of that line, released or not, or when the line lies within a loop with a count above 0 (from the line of LS to the line after that of LE)
+   * - DMA write to the vector line of an interrupt that is already prioritized
+     - the handler's first packet runs the old or the new words (order free), and entry is not delayed. A write whose response arrived before the interrupt was enabled is always seen
    * - DMA and fetch on one ITCM bank
-     - they alternate; the DMA waits a bounded number of cycles
+     - they alternate; the DMA is proved to wait at most 2 cycles and a fetch at most 3
    * - interrupt and exception in the same cycle
      - the exception is taken; the interrupt stays pending
    * - NMI and irq in the same cycle

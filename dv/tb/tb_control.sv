@@ -63,10 +63,24 @@ module tb_control
     int          seen;
   } rewrite_t;
 
+  typedef struct {
+    logic        dtcm;
+    logic [31:0] pc;
+    int          count;
+    logic [31:0] addr;
+    int          size;
+    int          beats;
+    int          bursts;
+    int          seen;
+  } fixed_t;
+
   // SETTINGS
   raise_t raises[$];
   halt_t halts[$];
   rewrite_t rewrites[$];
+  rewrite_t rewrite_jobs[$];
+  event rewrite_posted;
+  fixed_t fixed_writes[$];
   logic [31:0] pair_end[MAX_PAIRS];
   logic [31:0] pair_start[MAX_PAIRS];
   int pairs = 0;
@@ -92,6 +106,7 @@ module tb_control
 
   // STATE
   longint unsigned cycle = 0;
+  realtime counted_at = 0;
   int unsigned errors = 0;
   logic [LINES-1:0] level;
   logic [LINES-1:0] level_seen;
@@ -113,6 +128,10 @@ module tb_control
   longint unsigned itcm_busy_from = 0;
   longint unsigned itcm_busy_to = 0;
   logic itcm_busy = 1'b0;
+  logic fixed_seen = 1'b0;
+  int fixed_beats;
+  longint unsigned fixed_first;
+  longint unsigned fixed_last;
   logic stepping = 1'b0;
   int step_commits = 0;
   logic [31:0] step_first_pc;
@@ -185,6 +204,27 @@ module tb_control
     return entry;
   endfunction
 
+  function automatic fixed_t parse_fixed(input string text, input logic dtcm);
+    fixed_t entry;
+    entry = '{default: 0};
+    entry.dtcm = dtcm;
+    entry.size = 4;
+    if ($sscanf(
+        text,
+        "%h:%d:%h:%d:%d:%d",
+        entry.pc,
+        entry.count,
+        entry.addr,
+        entry.beats,
+        entry.bursts,
+        entry.size
+      ) < 5 || entry.size > 4 || entry.addr % (1 << entry.size) != 0 || entry.beats < 1
+        || entry.beats > 16) begin
+      fail($sformatf("bad FIXED write entry %s", text));
+    end
+    return entry;
+  endfunction
+
   initial begin
     string text;
     string pieces[$];
@@ -227,6 +267,17 @@ module tb_control
     if ($value$plusargs("itcm_rewrite=%s", text)) begin
       void'(split(text, pieces));
       foreach (pieces[index]) rewrites.push_back(parse_rewrite(pieces[index]));
+    end
+
+    // pc:count:addr:beats:bursts[:size] of back-to-back FIXED bursts into the
+    // ITCM or the DTCM, addresses counted from the start of each
+    if ($value$plusargs("itcm_fixed=%s", text)) begin
+      void'(split(text, pieces));
+      foreach (pieces[index]) fixed_writes.push_back(parse_fixed(pieces[index], 1'b0));
+    end
+    if ($value$plusargs("dtcm_fixed=%s", text)) begin
+      void'(split(text, pieces));
+      foreach (pieces[index]) fixed_writes.push_back(parse_fixed(pieces[index], 1'b1));
     end
 
     // end:start pairs whose back-edge must not bubble
@@ -302,9 +353,22 @@ module tb_control
     join_none
   endtask
 
+  // Rewrites wait in a queue for one process, so that no two run at once.
+  // Under Verilator the locals of a task call site live in one place, and
+  // two rewrites in flight shared their burst ids there.
   task automatic start_rewrite(input logic [31:0] addr, input int bytes);
+    rewrite_t job;
+    job       = '{default: 0};
+    job.addr  = addr;
+    job.bytes = bytes;
+    rewrite_jobs.push_back(job);
+    ->rewrite_posted;
+  endtask
+
+  task automatic start_fixed(input logic dtcm, input logic [31:0] addr, input int size,
+                             input int beats, input int bursts);
     fork
-      rewrite_itcm(addr, bytes);
+      fixed_write(dtcm, addr, size, beats, bursts);
     join_none
   endtask
 
@@ -316,6 +380,7 @@ module tb_control
       last_valid = 1'b0;
     end else begin
       cycle++;
+      counted_at = $realtime;
       observe_lines();
       if (ack_check) check_pulses();
       if (dut.trc_irq_valid || dut.trc_exc_valid) last_valid = 1'b0;
@@ -328,6 +393,7 @@ module tb_control
       end
       if (halted_i && !stepping) check_quiet();
       if (run_i && run_enable_o) run_seen = 1'b1;
+      observe_fixed();
     end
   end
 
@@ -369,6 +435,24 @@ module tb_control
       end
     end
   endtask
+
+  // W beats of each run of back-to-back FIXED bursts, for the cycles they span
+  function automatic void observe_fixed();
+    if (dma.fixed_active && !fixed_seen) fixed_beats = 0;
+    if (dma.fixed_active && tb_top.s_axi_req.w_valid && tb_top.s_axi_rsp.w_ready) begin
+      if (fixed_beats == 0) fixed_first = cycle;
+      fixed_last = cycle;
+      fixed_beats++;
+    end
+    if (!dma.fixed_active && fixed_seen) begin
+      $display("tb control: %s FIXED writes at %08h in cycles %0d to %0d, %0d beats",
+               dma.fixed_addr >= ITCM_DMA_BASE ? "ITCM" : "DTCM",
+               dma.fixed_addr >= ITCM_DMA_BASE ? dma.fixed_addr - ITCM_DMA_BASE
+                                               : dma.fixed_addr - DTCM_BASE,
+               fixed_first, fixed_last, fixed_beats);
+    end
+    fixed_seen = dma.fixed_active;
+  endfunction
 
   function automatic void trace_events();
     if (dut.trc_irq_valid) begin
@@ -526,6 +610,16 @@ module tb_control
         end
       end
     end
+    foreach (fixed_writes[index]) begin
+      if (fixed_writes[index].pc == pc) begin
+        fixed_writes[index].seen++;
+        if (fixed_writes[index].seen == fixed_writes[index].count) begin
+          start_fixed(fixed_writes[index].dtcm, fixed_writes[index].addr,
+                      fixed_writes[index].size, fixed_writes[index].beats,
+                      fixed_writes[index].bursts);
+        end
+      end
+    end
 
     if (random_from == '0 || pc == random_from) random_armed = 1'b1;
     if (stepping && step_commits == 0) step_first_pc = pc;
@@ -640,12 +734,46 @@ module tb_control
     itcm_busy      = 1'b1;
     itcm_busy_from = cycle;
     dma.write_bytes(ITCM_DMA_BASE + addr, image, 16, resp, aborted);
+    // End after the observer has counted and checked this edge, whatever
+    // order the simulator resumes the two in.
+    if (rst_ni) wait (counted_at == $realtime);
     itcm_busy_to = cycle;
     itcm_busy    = 1'b0;
     $display("tb control: ITCM rewrite of %0d bytes at %08h in cycles %0d to %0d", bytes, addr,
              itcm_busy_from, itcm_busy_to);
     if (aborted || resp != RESP_OKAY) fail($sformatf("ITCM rewrite got %s", resp.name()));
   endtask
+
+  // The beat rewrites the image's own word, so the program does not change.
+  task automatic fixed_write(input logic dtcm, input logic [31:0] addr, input int size,
+                             input int beats, input int bursts);
+    resp_e resp;
+    logic aborted;
+    int accepted;
+    if (!dtcm) begin
+      itcm_busy      = 1'b1;
+      itcm_busy_from = cycle;
+    end
+    dma.fixed_bursts(dtcm ? DTCM_BASE + addr : ITCM_DMA_BASE + addr, size,
+                     dtcm ? tb_top.dtcm_words[addr/16] : tb_top.itcm_words[addr/16], beats,
+                     bursts, accepted, resp, aborted);
+    if (!dtcm) begin
+      itcm_busy_to = cycle;
+      itcm_busy    = 1'b0;
+    end
+    if (accepted != beats * bursts) fail($sformatf("FIXED writes at %08h: %0d of %0d beats",
+                                                   addr, accepted, beats * bursts));
+    if (aborted || resp != RESP_OKAY) fail($sformatf("FIXED writes at %08h got %s", addr,
+                                                     resp.name()));
+  endtask
+
+  initial begin
+    forever begin
+      while (rewrite_jobs.size() == 0) @(rewrite_posted);
+      rewrite_itcm(rewrite_jobs[0].addr, rewrite_jobs[0].bytes);
+      void'(rewrite_jobs.pop_front());
+    end
+  end
 
   initial begin
     logic [S_DATA_W-1:0] data[$];

@@ -133,6 +133,7 @@ module sy_dispatch
     logic       [ ISSUE_W-1:0] branch;
     logic       [ ISSUE_W-1:0] sync;
     logic       [ ISSUE_W-1:0] mem;
+    logic       [ ISSUE_W-1:0] istp_write;
     salu_op_t                  slot_salu     [ISSUE_W];
     ctl_op_t                   slot_ctl      [ISSUE_W];
     sls_op_t                   slot_sls      [ISSUE_W];
@@ -174,6 +175,11 @@ module sy_dispatch
           .sls_o    (slot_sls[i]),
           .vop_o    (slot_vop[i])
       );
+
+      // An ISTP move in a delay packet could restart the vector-line read
+      // after the interrupt was prioritized, past the entry limit.
+      assign istp_write[i] = is_ctl[i] && slot_ctl[i].fn == CF_MVC_TO &&
+                             slot_ctl[i].creg == CR_ISTP;
     end
 
     // CLASS CROSSBAR
@@ -245,7 +251,7 @@ module sy_dispatch
       overflow = more_than(is_salu, N_SALU) || more_than(is_ctl, 1) || more_than(is_sls, 1) ||
           more_than(is_valu, 1) || more_than(is_vmac, 1) || more_than(is_vls, N_VLS);
 
-      placement_bad = (pkt.dly != '0 && (branch != '0 || sync != '0)) ||
+      placement_bad = (pkt.dly != '0 && (branch != '0 || sync != '0 || istp_write != '0)) ||
                       (pkt.dly == 2'd3 && mem != '0);
 
       new_illegal = 1'b0;
@@ -384,35 +390,34 @@ module sy_dispatch
   // registered, which keeps them off the path from the side buffer and stops
   // synthesis from sharing one adder between the two decoders behind the late
   // handler select.
-  typedef struct packed {
-    logic                 exc;
-    coll_t                coll;
-    logic [2:0][XLEN-1:0] sums;
-  } vec_held_t;
-
-  vec_held_t vec_held_d;
-  vec_held_t vec_held_q;
-  dec_pkt_t  vec_dec;
+  logic                 vec_exc_q;
+  coll_t                vec_coll_q;
+  logic [2:0][XLEN-1:0] vec_sums_q;
+  dec_pkt_t             vec_dec;
 
   assign src_exc[0]  = src_exc_now[0];
   assign src_coll[0] = src_coll_now[0];
 
-  always_comb begin
-    vec_held_d.exc  = src_exc_now[1];
-    vec_held_d.coll = src_coll_now[1];
-    vec_held_d.sums = {dec_pkt[1].ctl.target, dec_pkt[1].ctl.loop_start, dec_pkt[1].ctl.loop_end};
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vec_exc_q  <= 1'b0;
+      vec_coll_q <= '0;
+    end else begin
+      vec_exc_q  <= src_exc_now[1];
+      vec_coll_q <= src_coll_now[1];
+    end
   end
 
   always_ff @(posedge clk_i) begin
-    vec_held_q <= vec_held_d;
+    vec_sums_q <= {dec_pkt[1].ctl.target, dec_pkt[1].ctl.loop_start, dec_pkt[1].ctl.loop_end};
   end
 
-  assign src_exc[1]  = vec_held_q.exc;
-  assign src_coll[1] = vec_held_q.coll;
+  assign src_exc[1]  = vec_exc_q;
+  assign src_coll[1] = vec_coll_q;
 
   always_comb begin
     vec_dec = dec_pkt[1];
-    {vec_dec.ctl.target, vec_dec.ctl.loop_start, vec_dec.ctl.loop_end} = vec_held_q.sums;
+    {vec_dec.ctl.target, vec_dec.ctl.loop_start, vec_dec.ctl.loop_end} = vec_sums_q;
   end
 
   // EX1 REGISTER
@@ -463,7 +468,9 @@ module sy_dispatch
              pkt_i.valid && !pkt_i.exc |-> (pkt_i.op_valid & (pkt_i.op_valid + 1'b1)) == '0)
   `SY_ASSERT(op_valid_in_width, pkt_i.valid && !pkt_i.exc |-> (pkt_i.op_valid & ~SlotMask) == '0)
   `SY_ASSERT(vec_pkt_present, redirect_i.valid && redirect_i.vec |-> vec_pkt_i.valid)
-  `SY_ASSERT(vec_held_current, redirect_i.valid && redirect_i.vec |-> vec_held_q == vec_held_d)
+  `SY_ASSERT(vec_held_current,
+             redirect_i.valid && redirect_i.vec |-> vec_exc_q == src_exc_now[1] &&
+             vec_coll_q == src_coll_now[1] && vec_dec == dec_pkt[1])
   `SY_ASSERT(stall_only_with_packet, ex_stall_i |-> ex_pkt_q.valid)
   `SY_ASSERT(stall_holds, ex_stall_i && !redirect_i.valid |=> $stable(ex_pkt_q))
   `SY_ASSERT(rd_sel_current, ex_pkt_q.valid |-> rd_sel_match)

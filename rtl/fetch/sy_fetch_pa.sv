@@ -33,6 +33,7 @@ module sy_fetch_pa
     output logic [1:0][LINE_AW-1:0] follow_end_o,
     output logic [1:0][LINE_AW-1:0] follow_start_o,
     input logic lb_inval_i,  // DMA write into the ITCM
+    input logic [LINE_AW-1:0] lb_dma_line_i,
     // side-buffer packet
     input logic [XLEN-1:0] vec_next_pc_i,
     input logic vec_branch_i,
@@ -84,61 +85,48 @@ module sy_fetch_pa
   logic       [      OFF_W-1:0] pc_offset;
   logic                         found;
   logic       [      FB_AW-1:0] hit_rel;
-  logic       [      FB_AW-1:0] entry0;
-  logic       [      FB_AW-1:0] entry1;
-  logic       [      FB_AW-1:0] entry2;
-  logic                         next_in_use;
-  logic                         next_tag_ok;
-  logic                         third_ok;
 
   assign pc_line   = pc_q[LINE_SHIFT+:LINE_AW];
   assign pc_offset = pc_q[2+:OFF_W];
 
-  // A line can sit in the buffer twice, for instance a kept line and the same
-  // line fetched as a branch target. The copy followed by its successor line
-  // wins, so a packet that crosses the line end finds both halves. A packet
-  // that starts its line takes the first copy, because it never crosses and
-  // a later copy may be the start line of a back-edge that F0 has followed.
-  logic [FB_LINES-1:0] line_hit;
-  logic [FB_LINES-1:0] pair_hit;
+  logic [2*LINE_W-1:0] window;
+  logic                line_valid;
+  logic                next_valid;
+  logic                next_in_use;
+  logic                next_tag_ok;
+  logic                crosses;
+  logic                delay_lines_ok;
+  logic                fifo_ctl;
+  logic [         2:0] fifo_ctl_major;
+  logic                fifo_ctl_n;
 
-  always_comb begin
-    logic [FB_AW-1:0] phys;
-    logic [FB_AW-1:0] phys_next;
-    for (int unsigned r = 0; r < FB_LINES; r++) begin
-      phys = fb_head_i + FB_AW'(r);
-      phys_next = phys + FB_AW'(1);
-      line_hit[r] = (FB_AW + 1)'(r) < fb_count_i && fb_tag_i[phys] == pc_line;
-      pair_hit[r] = line_hit[r] && (FB_AW + 1)'(r + 1) < fb_count_i &&
-                    fb_tag_i[phys_next] == pc_line + LINE_AW'(1);
-    end
-  end
-
-  always_comb begin
-    found   = |line_hit;
-    hit_rel = '0;
-    for (int r = int'(FB_LINES) - 1; r >= 0; r--) begin
-      if (line_hit[r]) begin
-        hit_rel = FB_AW'(r);
-      end
-    end
-    if (|pair_hit && pc_offset != '0) begin
-      for (int r = int'(FB_LINES) - 1; r >= 0; r--) begin
-        if (pair_hit[r]) begin
-          hit_rel = FB_AW'(r);
-        end
-      end
-    end
-  end
-
-  assign entry0 = fb_head_i + hit_rel;
-  assign entry1 = entry0 + FB_AW'(1);
-  assign entry2 = entry0 + FB_AW'(2);
-  assign next_in_use = (FB_AW + 1)'(hit_rel) + (FB_AW + 1)'(1) < fb_count_i;
-  assign next_tag_ok = fb_tag_i[entry1] == pc_line + LINE_AW'(1);
-  assign third_ok = (FB_AW + 1)'(hit_rel) + (FB_AW + 1)'(2) < fb_count_i &&
-                    fb_tag_i[entry2] == pc_line + LINE_AW'(2) &&
-                    fb_data_valid_i[entry1] && fb_data_valid_i[entry2];
+  sy_fetch_lookup #(
+      .ISSUE_W   (ISSUE_W),
+      .ITCM_BYTES(ITCM_BYTES),
+      .FB_LINES  (FB_LINES)
+  ) u_lookup (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .fb_tag_i        (fb_tag_i),
+      .fb_data_valid_i (fb_data_valid_i),
+      .fb_data_i       (fb_data_i),
+      .fb_head_i       (fb_head_i),
+      .fb_count_i      (fb_count_i),
+      .pc_line_i       (pc_line),
+      .pc_offset_i     (pc_offset),
+      .found_o         (found),
+      .hit_rel_o       (hit_rel),
+      .lines_o         (window),
+      .line_valid_o    (line_valid),
+      .next_valid_o    (next_valid),
+      .next_in_use_o   (next_in_use),
+      .next_tag_ok_o   (next_tag_ok),
+      .cross_o         (crosses),
+      .delay_lines_ok_o(delay_lines_ok),
+      .ctl_o           (fifo_ctl),
+      .ctl_major_o     (fifo_ctl_major),
+      .ctl_n_o         (fifo_ctl_n)
+  );
 
   op_t  [ISSUE_W-1:0] align_ops;
   logic [ISSUE_W-1:0] align_valid;
@@ -149,7 +137,7 @@ module sy_fetch_pa
   sy_fetch_align #(
       .ISSUE_W(ISSUE_W)
   ) u_align (
-      .lines_i ({fb_data_i[entry1], fb_data_i[entry0]}),
+      .lines_i (window),
       .offset_i(pc_offset),
       .ops_o   (align_ops),
       .valid_o (align_valid),
@@ -161,9 +149,8 @@ module sy_fetch_pa
   logic fifo_first_ok;
   logic fifo_ok;
 
-  assign fifo_first_ok = found && fb_data_valid_i[entry0];
-  assign fifo_ok = fifo_first_ok &&
-                   (!align_cross || (next_in_use && next_tag_ok && fb_data_valid_i[entry1]));
+  assign fifo_first_ok = found && line_valid;
+  assign fifo_ok = fifo_first_ok && (!crosses || (next_in_use && next_tag_ok && next_valid));
 
   // LOOP DECISIONS
   logic [            1:0]           count_write;
@@ -184,10 +171,10 @@ module sy_fetch_pa
   logic [      CNT_W-1:0]           lb_count;
   logic                             lb_long;
   logic [LOOP_SLOT_W-1:0]           peek_slot;
-  logic                             peek_valid;
-  logic [      TAG_W-1:0]           peek_tag;
   logic                             lb_hit;
   logic                             inval;
+  logic                             lb_dma_hit;
+  logic                             lb_tail;
   logic                             slot_zero;
   logic [       SP_W-1:0]           slot_reg;
   logic                             rest_valid;
@@ -216,6 +203,8 @@ module sy_fetch_pa
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .inval_i           (inval),
+      .dma_line_i        (lb_dma_line_i),
+      .dma_hit_o         (lb_dma_hit),
       .write_i           (capture_q),
       .write_slot_i      (capture_slot_q),
       .write_ops_i       (capture_ops_q),
@@ -244,12 +233,10 @@ module sy_fetch_pa
   // and the start compares only pick the result.
   assign first_hit = first_valid && first_tag == pc_q[2+:TAG_W];
   assign rest_hit = !slot_reg[SP_W-1] && rest_valid && rest_tag == pc_q[2+:TAG_W];
-  assign lb_hit = in_region && (slot_zero ? first_hit : rest_hit);
+  assign lb_hit = (in_region || lb_tail) && (slot_zero ? first_hit : rest_hit);
   assign lb_ops = slot_zero ? first_ops : rest_ops;
   assign lb_count = slot_zero ? first_count : rest_count;
   assign lb_long = slot_zero ? first_long : rest_long;
-  assign peek_valid = slot_zero ? first_peek_valid : rest_peek_valid;
-  assign peek_tag = slot_zero ? first_peek_tag : rest_peek_tag;
 
   // PACKET SOURCE
   op_t  [ISSUE_W-1:0] src_ops;
@@ -272,7 +259,10 @@ module sy_fetch_pa
   assign seq_pc = pc_q + {{(XLEN - CNT_W - 2) {1'b0}}, src_count, 2'b00};
 
   // PRE-DECODE
+  // Only the major and body fields of the picked control op are read.
+  /* verilator lint_off UNUSEDSIGNAL */
   op_t                ctl_op;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic               has_ctl;
   logic               is_branch;
   logic               is_setup;
@@ -285,21 +275,57 @@ module sy_fetch_pa
   logic               move_n;
   logic [CREG_AW-1:0] move_creg;
 
+  // Each source is reduced to its control op before the source is picked,
+  // so the late loop-buffer hit selects one op rather than the packet.
+  op_t                first_ctl_op;
+  logic               first_ctl;
+  op_t                rest_ctl_op;
+  logic               rest_ctl;
+  op_t                align_ctl_op;
+  logic               align_ctl;
+  op_t                lb_ctl_op;
+  logic               lb_ctl;
+
   always_comb begin
-    ctl_op  = '0;
-    has_ctl = 1'b0;
+    first_ctl_op = '0;
+    first_ctl    = 1'b0;
+    rest_ctl_op  = '0;
+    rest_ctl     = 1'b0;
+    align_ctl_op = '0;
+    align_ctl    = 1'b0;
     for (int unsigned k = 0; k < ISSUE_W; k++) begin
-      if (src_valid[k] && src_ops[k].cls == CLS_CTL) begin
-        ctl_op  = ctl_op | src_ops[k];
-        has_ctl = 1'b1;
+      if (CNT_W'(k) < first_count && first_ops[k].cls == CLS_CTL) begin
+        first_ctl_op = first_ctl_op | first_ops[k];
+        first_ctl    = 1'b1;
+      end
+      if (CNT_W'(k) < rest_count && rest_ops[k].cls == CLS_CTL) begin
+        rest_ctl_op = rest_ctl_op | rest_ops[k];
+        rest_ctl    = 1'b1;
+      end
+      if (align_valid[k] && align_ops[k].cls == CLS_CTL) begin
+        align_ctl_op = align_ctl_op | align_ops[k];
+        align_ctl    = 1'b1;
       end
     end
   end
 
-  assign is_branch = has_ctl && (ctl_op.major == MJ_B || ctl_op.major == MJ_BREG);
-  assign is_setup  = has_ctl && (ctl_op.major == MJ_LOOP || ctl_op.major == MJ_LOOPI);
-  assign setup_imm = ctl_op.major == MJ_LOOPI;
-  assign setup_n   = ctl_op.body[18];
+  assign lb_ctl_op = slot_zero ? first_ctl_op : rest_ctl_op;
+  assign lb_ctl    = slot_zero ? first_ctl : rest_ctl;
+  assign ctl_op    = lb_hit ? lb_ctl_op : align_ctl_op;
+  assign has_ctl   = lb_hit ? lb_ctl : align_ctl;
+
+  // A setup can hold the packet, which the delay-packet check waits on, so
+  // it is found from the flags of each buffer entry rather than from the
+  // assembled packet.
+  logic       setup_ctl;
+  logic [2:0] setup_major;
+
+  assign setup_ctl   = lb_hit ? lb_ctl : fifo_ctl;
+  assign setup_major = lb_hit ? lb_ctl_op.major : fifo_ctl_major;
+  assign is_branch   = has_ctl && (ctl_op.major == MJ_B || ctl_op.major == MJ_BREG);
+  assign is_setup    = setup_ctl && (setup_major == MJ_LOOP || setup_major == MJ_LOOPI);
+  assign setup_imm   = ctl_op.major == MJ_LOOPI;
+  assign setup_n     = lb_hit ? lb_ctl_op.body[18] : fifo_ctl_n;
 
   // Both addresses are added to the pc side by side, to keep one adder on the
   // path from the fetch buffer to the loop state.
@@ -352,6 +378,7 @@ module sy_fetch_pa
       .pc_i           (pc_q),
       .seq_i          (seq_q),
       .emit_i         (emit),
+      .buffered_i     (lb_hit),
       .branch_lands_i (eff_left == 2'd1),
       .setup_i        (is_setup),
       .setup_n_i      (setup_n),
@@ -374,8 +401,11 @@ module sy_fetch_pa
       .slot_zero_o    (slot_zero),
       .slot_q_o       (slot_reg),
       .in_region_o    (in_region),
+      .tail_o         (lb_tail),
       .slot_free_o    (slot_free),
       .dma_write_i    (lb_inval_i),
+      .dma_line_i     (lb_dma_line_i),
+      .dma_hit_i      (lb_dma_hit),
       .inval_o        (inval),
       .follow_ok_o    (follow_ok_o),
       .follow_ret_ok_o(follow_ret_ok_o),
@@ -393,18 +423,29 @@ module sy_fetch_pa
   // A BR target arrives a cycle after the commit. In the commit cycle PA
   // holds back the packet that would need it, and in the next cycle it takes
   // the target from the pending-branch register. A flush in that cycle wins.
-  logic             branch_commit;
-  logic             late_commit;
-  logic             late_q;  // a BR committed in the last cycle
-  logic             late_pc_q;  // and its target is the next packet
-  logic [SEQ_W-1:0] emitted_after;
-  logic [      1:0] remaining;
-  logic [ XLEN-1:0] eff_target;
+  logic                branch_commit;
+  logic                late_commit;
+  logic                late_q;  // a BR committed in the last cycle
+  logic                late_pc_q;  // and its target is the next packet
+  logic [BR_DELAY-1:0] commit_behind;  // the commit is k+1 packets behind PA
+  logic [         1:0] remaining;
+  logic [    XLEN-1:0] eff_target;
 
   assign branch_commit = commit_i.valid && commit_i.br_taken;
-  assign late_commit = branch_commit && commit_i.br_late;
-  assign emitted_after = seq_q - commit_i.seq - SEQ_W'(1);
-  assign remaining = (emitted_after >= SEQ_W'(BR_DELAY)) ? 2'd0 : 2'(BR_DELAY) - emitted_after[1:0];
+  assign late_commit   = branch_commit && commit_i.br_late;
+
+  // The commit tag is matched against the few distances that leave delay
+  // packets to assemble, to keep a subtraction off the commit path.
+  always_comb begin
+    remaining = 2'd0;
+    for (int unsigned k = 0; k < BR_DELAY; k++) begin
+      commit_behind[k] = commit_i.seq == seq_q - SEQ_W'(k + 1);
+      if (commit_behind[k]) begin
+        remaining = 2'(BR_DELAY - k);
+      end
+    end
+  end
+
   assign eff_left = branch_commit ? remaining : branch_left_q;
 
   always_comb begin
@@ -514,7 +555,7 @@ module sy_fetch_pa
                  (FB_AW + 1)'(hit_rel) : '0;
   assign miss_first = !found &&
                       (fetch_line_i != pc_line || fb_count_i > (FB_AW + 1)'(FB_LINES - 2));
-  assign miss_next = fifo_first_ok && align_cross &&
+  assign miss_next = fifo_first_ok && crosses &&
                      (next_in_use ? !next_tag_ok : fetch_line_i != pc_line + LINE_AW'(1));
   assign resteer_d = run_i && !resteer_q && !redirect_i.valid && !branch_commit && !late_pc_q &&
                      !lb_hit &&
@@ -662,11 +703,11 @@ module sy_fetch_pa
   // loops are judged against its target.
   always_comb begin
     if (redirect_i.vec) begin
-      resume_pc = issued_in_ex_q ? issued_pc_q : restart_pc;
+      resume_pc = issued_in_ex_q ? issued_pc_q : vec_next_pc_i;
     end else if (redirect_i.br_pending != 2'd0) begin
       resume_pc = redirect_i.br_target;
     end else begin
-      resume_pc = restart_pc;
+      resume_pc = redirect_i.pc;
     end
   end
 
@@ -675,14 +716,18 @@ module sy_fetch_pa
   // without waiting for fetch. A packet held by a loop decision that waits for
   // EX1 also lets the branch go, because only a commit can release that hold.
   logic first_follows;
+  logic first_peek_ok;
+  logic rest_peek_ok;
   logic peek_ok;
   logic two_ready;
   logic held_by_ex1;
 
-  assign first_follows = ex_valid_i && queue_q[0].valid && queue_q[0].seq == ex_seq_i + SEQ_W'(1);
-  assign peek_ok = peek_valid && peek_tag == seq_pc[2+:TAG_W] && cur_slot < SP_W'(LOOP_SLOTS - 1);
+  assign first_follows = ex_valid_i && queue_q[0].valid && ex_seq_i == queue_q[0].seq - SEQ_W'(1);
+  assign first_peek_ok = first_peek_valid && first_peek_tag == pc_q[2+:TAG_W] + TAG_W'(first_count);
+  assign rest_peek_ok = rest_peek_valid && rest_peek_tag == pc_q[2+:TAG_W] + TAG_W'(rest_count);
+  assign peek_ok = (slot_zero ? first_peek_ok : rest_peek_ok) && cur_slot < SP_W'(LOOP_SLOTS - 1);
   assign two_ready = emit_ok && !end_packet && branch_left_q == 2'd0 &&
-                     (lb_hit ? peek_ok : third_ok);
+                     (lb_hit ? peek_ok : delay_lines_ok);
   assign held_by_ex1 = run_i && !resteer_q && avail && loop_stall;
   assign dly_ok_o = first_follows && (queue_count_q == Q_W'(3) ||
                                       (queue_count_q == Q_W'(2) && emit_ok) ||
@@ -700,6 +745,10 @@ module sy_fetch_pa
   `SY_ASSERT(delays_queued_at_branch,
              branch_commit && remaining == 2'd0 |-> queue_count_q == Q_W'(Q_DEPTH))
   `SY_ASSERT(pop_within_buffer, pop_o <= fb_count_i)
+  `SY_ASSERT(cross_matches_align, fifo_first_ok |-> crosses == align_cross)
+  `SY_ASSERT(setup_matches_packet,
+             avail |-> is_setup == (has_ctl && ctl_op.major inside {MJ_LOOP, MJ_LOOPI}))
+  `SY_ASSERT(setup_loop_matches_packet, avail |-> setup_n == ctl_op.body[18])
   `SY_ASSERT(issued_tracks_ex1, issued_in_ex_q |-> ex_valid_i && ex_seq_i == issued_seq_q)
   `SY_ASSERT(capture_slot_legal, capture |-> slot_free)
   `SY_ASSERT(overflow_raised, emit && overflow |-> pkt_new.exc)
