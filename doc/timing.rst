@@ -613,28 +613,38 @@ Utilization is the area of the cells and macros over the core area.
      - 0
      - pass
 
-Every block passes except ``sy_fetch_pa`` with four slots. The whole fetch
-at four slots passes, with 136.0 ps of setup slack at the slow corner on its
-path to ``dly_ok_o``, which there starts at a register.
+Every block passes on ``ce7065b`` except ``sy_fetch_pa`` with four slots,
+which misses setup by 209.9 ps at the slow corner on the same path as on
+``d20d0db`` (-148.5 ps then), from the input ``fb_head_i[2]`` to the output
+``dly_ok_o``, timed from port to port. The whole fetch at four slots passes,
+with 136.0 ps of setup slack at the slow corner on its path to ``dly_ok_o``,
+which there starts at a register.
 
-.. list-table:: Failing paths of the routed blocks, ``make pnr`` on ``ce7065b``
+The delay-packet check and the fetch-buffer lookup were then changed in the
+RTL of ``a2cb643``, and ``sy_fetch_pa`` with four slots passes on that RTL, by
+``make WORK_DIR=build/merged build/merged/pnr/large-i4/sy_fetch_pa/flow.ok``
+with the flow of ``ec199a4``. It has 32,146 cells after synthesis and 36,416
+after layout.
+
+.. list-table:: ``sy_fetch_pa`` with four slots on ``a2cb643``
    :header-rows: 1
 
-   * - Block
-     - Start
-     - End
-     - Corner
-     - Slack (ps)
-   * - large-i4 ``sy_fetch_pa``
-     - ``fb_head_i[2]``
-     - ``dly_ok_o``
-     - WC setup
-     - -209.9
+   * - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+     - DRC
+     - Unrouted
+     - Result
+   * - 79.5
+     - 29.1
+     - 516.8
+     - 9.5
+     - 0
+     - 0
+     - pass
 
-``sy_fetch_pa`` with four slots misses on the same path as on ``d20d0db``
-(-148.5 ps then), from the fetch buffer head select to the delay-packet check,
-here timed from port to port. Synthesis of the block misses its estimate by
-312 ps, on the path from ``fb_tag_i[81]`` to ``dly_ok_o``.
+The other blocks were not laid out again on ``a2cb643``.
 
 The three blocks that missed on ``d20d0db`` were laid out a second time:
 
@@ -650,9 +660,8 @@ The three blocks that missed on ``d20d0db`` were laid out a second time:
 - ``sy_salu`` passes on ``ce7065b`` with 49.8 ps of setup slack at the slow
   corner, with no change to its RTL. It holds no registers and is timed from
   port to port between the two 30% budgets, which leaves 941 ps.
-- ``sy_fetch_pa`` with four slots was laid out again on ``ce7065b``. The
-  changes to its delay-packet check had not been merged when this note was
-  written, so they have not been laid out.
+- ``sy_fetch_pa`` with four slots still misses on ``ce7065b`` and passes on
+  ``a2cb643``, as given above.
 
 The run times below were taken with one or two threads a block on a shared
 machine whose load average stood between 40 and 65 on its eight cores, so the
