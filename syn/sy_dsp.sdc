@@ -9,10 +9,32 @@ set input_max [expr {0.30 * $clock_period}]
 set output_max [expr {0.30 * $clock_period}]
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay -clock clk -max $input_max $data_inputs
-set_input_delay -clock clk -min 0.0 $data_inputs
-set_output_delay -clock clk -max $output_max [all_outputs]
-set_output_delay -clock clk -min 0.0 [all_outputs]
+# The logic beyond the ports runs from registers on a tree balanced with this
+# one, so the port delays count from the arrival of clk at one register of the
+# block and follow its tree latency at each corner. Counted from clk_i, a unit
+# laid out alone sees its whole tree latency as skew on every port path,
+# against hold at the inputs and setup at the outputs, and the large DTCM has
+# some 500 ps of it. A block without registers has no tree and counts from
+# clk_i.
+set reference_pins [all_registers -edge_triggered -clock_pins]
+set reference {}
+if {[llength $reference_pins] > 0} {
+  set reference [list -reference_pin [lindex $reference_pins 0]]
+}
+
+set_input_delay -clock clk {*}$reference -max $input_max $data_inputs
+set_input_delay -clock clk {*}$reference -min 0.0 $data_inputs
+set_output_delay -clock clk {*}$reference -max $output_max [all_outputs]
+set_output_delay -clock clk {*}$reference -min 0.0 [all_outputs]
+
+# TRACE PORTS
+# The trc_* outputs of a unit feed only the commit monitor of the testbench.
+# The core leaves them open and synthesis removes them, so their paths carry
+# no function in the chip and are not timed.
+set trace_ports [get_ports -quiet trc_*]
+if {[llength $trace_ports] > 0} {
+  set_false_path -to $trace_ports
+}
 
 # RESET
 # rst_ni is asynchronous at the top and reaches only the reset synchronizer.
