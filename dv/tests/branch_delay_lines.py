@@ -1,6 +1,6 @@
 from dv.model import isa
-from dv.tests.common import SCRATCH_V, Case, align, const, emit, finish, line_bytes, nops, \
-    program, trace
+from dv.tests.common import Case, align, const, emit, finish, line_bytes, nops, \
+    program, trace, wide_packet
 
 VECTOR_BASE = 0x5000
 FAR = 0x400
@@ -12,15 +12,6 @@ def build(params):
     ops = params['issue_w']
     vbytes = params['vlen'] // 8
     line = line_bytes(params)
-
-    def wide(size):
-        """A packet of size ops that needs no unit twice and may sit in any delay packet."""
-        packet = [isa.addi(3, 3, 1), isa.nop(), isa.vext(24, 14, 3, 2),
-                  isa.vbcst(SCRATCH_V, 3, 'i32')]
-        if ops == 8:
-            packet[1:1] = [isa.addi(4, 4, 1)]
-            packet += [isa.vmacs(7, 14, 3, ow=True), isa.vld(12, 20, 0), isa.vld(13, 21, 0)]
-        return packet[:size]
 
     def lines_needed(start, sizes):
         """Last line, counted from the branch's own line, that D2 and D3 touch."""
@@ -57,7 +48,7 @@ def build(params):
             prog.label(name)
             emit(prog, isa.b(f'{name}_target'))
             for size in shape:
-                emit(prog, *wide(size))
+                emit(prog, *wide_packet(params, size))
             emit(prog, isa.addi(9, 9, 1))  # skipped
             prog.label(f'{name}_back')
             far.append((f'{name}_target', 0, None, f'{name}_back'))
@@ -86,7 +77,7 @@ def build(params):
         else:
             emit(prog, isa.b(goal))
             for size in shape:
-                emit(prog, *wide(size))
+                emit(prog, *wide_packet(params, size))
             emit(prog, isa.addi(9, 9, 1))  # skipped
         emit(prog, isa.nop())
 

@@ -121,6 +121,17 @@ def expect_fault(prog, packet_ops, label, resume_reg=29):
     prog.label(label)
 
 
+def wide_packet(params, size):
+    """A packet of size ops that needs no unit twice and may sit in any delay packet.
+
+    It reads v14, r20 and r21, and VEXT takes the SLS slot."""
+    packet = [isa.addi(3, 3, 1), isa.nop(), isa.vext(24, 14, 3, 2), isa.vbcst(SCRATCH_V, 3, 'i32')]
+    if params['issue_w'] == 8:
+        packet[1:1] = [isa.addi(4, 4, 1)]
+        packet += [isa.vmacs(7, 14, 3, ow=True), isa.vld(12, 20, 0), isa.vld(13, 21, 0)]
+    return packet[:size]
+
+
 def align(prog):
     """NOP packets up to the next fetch-line boundary, for code that falls through to it."""
     while prog.addr % (4 * prog.issue_w):

@@ -1,6 +1,6 @@
 from dv.model import isa
-from dv.tests.common import SCRATCH_V, Case, align, const, emit, finish, line_bytes, nops, \
-    program, trace
+from dv.tests.common import Case, align, const, emit, finish, line_bytes, nops, \
+    program, trace, wide_packet
 
 VECTOR_BASE = 0x5000
 RUN = 6          # packets after each target, each committed one cycle after the one before
@@ -17,15 +17,6 @@ def build(params):
     ops = params['issue_w']
     vbytes = params['vlen'] // 8
     line = line_bytes(params)
-
-    def wide(size):
-        """A packet of size ops that needs no unit twice. VEXT takes the SLS slot."""
-        packet = [isa.addi(3, 3, 1), isa.nop(), isa.vext(24, 14, 3, 2),
-                  isa.vbcst(SCRATCH_V, 3, 'i32')]
-        if ops == 8:
-            packet[1:1] = [isa.addi(4, 4, 1)]
-            packet += [isa.vmacs(7, 14, 3, ow=True), isa.vld(12, 20, 0), isa.vld(13, 21, 0)]
-        return packet[:size]
 
     emit(prog, isa.b('main'))
     nops(prog, 3)
@@ -85,9 +76,9 @@ def build(params):
         prog.at(where)
         nops(prog, offset)
         prog.label(goal)
-        emit(prog, *wide(size))
+        emit(prog, *wide_packet(params, size))
         for _ in range(RUN):
-            emit(prog, *wide(ops))
+            emit(prog, *wide_packet(params, ops))
         prog.label(f'{goal}_end')
         emit(prog, isa.b(f'{name}_back'))
         nops(prog, 3)
