@@ -216,14 +216,14 @@ module tb_cover
     end
   end
 
-  // The copy must hold the loaded image when the first packet commits.
+  // The copy must hold the loaded words when the first packet commits.
   always @(posedge clk_i) begin
     if (rst_ni && !image_checked && tb_top.dut.trc_commit_valid) begin
       image_checked = 1'b1;
       foreach (itcm[index]) begin
-        if (itcm[index] !== tb_top.itcm_words[index]) begin
-          $error("cover points: ITCM copy word %0d is %h, image %h", index, itcm[index],
-                 tb_top.itcm_words[index]);
+        if (itcm[index] !== tb_top.itcm_loaded[index]) begin
+          $error("cover points: ITCM copy word %0d is %h, loaded %h", index, itcm[index],
+                 tb_top.itcm_loaded[index]);
           break;
         end
       end

@@ -222,6 +222,7 @@ module tb_top
 
   // IMAGES
   logic [S_DATA_W-1:0] itcm_words[ITCM_BYTES / BEAT_BYTES];
+  logic [S_DATA_W-1:0] itcm_loaded[ITCM_BYTES / BEAT_BYTES];  // as loaded, with +itcm_old
   logic [S_DATA_W-1:0] dtcm_words[DTCM_BYTES / BEAT_BYTES];
 
   task automatic read_images();
@@ -262,6 +263,11 @@ module tb_top
           end
           from = index + 1;
         end
+      end
+    end
+    foreach (itcm_loaded[index]) begin
+      for (int lane = 0; lane < BEAT_BYTES; lane++) begin
+        itcm_loaded[index][8*lane+:8] = image[index*BEAT_BYTES+lane];
       end
     end
     dma.write_bytes(ITCM_DMA_BASE, image, 1 + $urandom % 64, resp, aborted);
