@@ -133,18 +133,34 @@ module sy_fetch_lookup
   // wins, so a packet that crosses the line end finds both halves. A packet
   // that starts its line takes the first copy, because it never crosses and
   // a later copy may be the start line of a back-edge that F0 has followed.
+  // While no such copy has its data, a packet that ends in a copy holding
+  // valid data takes that copy instead, so a delay packet is not held by a
+  // commit that fetches its line again as the target.
   logic [FB_LINES-1:0] hit;
   logic [FB_LINES-1:0] pair;
+  logic [FB_LINES-1:0] pair_ready;
+  logic [FB_LINES-1:0] fits;  // valid copy that holds the whole packet
   logic [FB_LINES-1:0] line_hit;
-  logic [FB_LINES-1:0] pair_hit;
+  logic [FB_LINES-1:0] candidate;
+  logic [FB_LINES-1:0] candidate_rel;
 
-  assign hit  = in_use & tag_hit;
-  assign pair = hit & next_in_stream & next_line;
+  assign hit        = in_use & tag_hit;
+  assign pair       = hit & next_in_stream & next_line;
+  assign pair_ready = pair & fb_data_valid_i;
+  assign fits       = hit & fb_data_valid_i & ~cross_from;
+
+  always_comb begin
+    if (|pair && pc_offset != '0) begin
+      candidate = (|pair_ready || !(|fits)) ? pair : fits;
+    end else begin
+      candidate = hit;
+    end
+  end
 
   always_comb begin
     for (int unsigned r = 0; r < FB_LINES; r++) begin
-      line_hit[r] = hit[FB_AW'(fb_head_i+FB_AW'(r))];
-      pair_hit[r] = pair[FB_AW'(fb_head_i+FB_AW'(r))];
+      line_hit[r]      = hit[FB_AW'(fb_head_i+FB_AW'(r))];
+      candidate_rel[r] = candidate[FB_AW'(fb_head_i+FB_AW'(r))];
     end
   end
 
@@ -152,28 +168,19 @@ module sy_fetch_lookup
     found   = |line_hit;
     hit_rel = '0;
     for (int r = int'(FB_LINES) - 1; r >= 0; r--) begin
-      if (line_hit[r]) begin
+      if (candidate_rel[r]) begin
         hit_rel = FB_AW'(r);
-      end
-    end
-    if (|pair_hit && pc_offset != '0) begin
-      for (int r = int'(FB_LINES) - 1; r >= 0; r--) begin
-        if (pair_hit[r]) begin
-          hit_rel = FB_AW'(r);
-        end
       end
     end
   end
 
   // One-hot selects of the packet's line and the two after it, found by a
   // priority search that starts at the head.
-  logic [FB_LINES-1:0] candidate;
   logic [FB_LINES-1:0] first_pass;
   logic [FB_LINES-1:0] pick;
   logic [FB_LINES-1:0] sel0;
   logic [FB_LINES-1:0] sel1;
 
-  assign candidate  = (|pair && pc_offset != '0) ? pair : hit;
   assign first_pass = candidate & at_or_after_head;
   assign pick       = (|first_pass) ? first_pass : candidate;
 
