@@ -131,5 +131,5 @@ that covers it, or says that none exists yet.
    * - 23
      - Proposed change: a branch packet commits once the lines that its second and third delay packets occupy are in the fetch buffer. The review found no fault. After it was built, a B seven one-op packets after a redirect to a line start, with its second and third delay packets in the second line of the fetch pair, commits at once on the large and mid-span builds, but its third delay packet reaches EX1 one cycle late.
      - low
-     - None yet. Results match the model and the target is as late as under the old rule, which held the branch one cycle in EX1 instead.
-     - ``branch_after_hold`` (case vld_4_1, a listed known issue), ``branch_redirect_timing``, ``branch_delay_lines``
+     - The fetch buffer held the line twice, the kept copy with its data and the target copy still in fetch, and the third delay packet waited for the copy followed by its next line. A packet that lies inside one line now takes a copy whose data is present when no such copy has its data yet.
+     - ``branch_after_hold`` (case vld_4_1), ``branch_redirect_timing``, ``branch_delay_lines``
