@@ -256,6 +256,39 @@ Every unit meets by the layout estimate except ``sy_fetch``. ``sy_dispatch``,
 ``sy_vissue`` and ``sy_vlsu`` miss by the ideal clock only, and the other
 thirteen units meet both figures.
 
+The front end was changed after ``ce7065b``: the delay-packet check of packet
+assembly was retimed and now asks only for the lines that the delay packets
+occupy, and the side buffer and the loop buffer were changed. Its blocks were
+synthesized again by their own run targets, with the results below. The
+whole builds and the other units were not synthesized again.
+
+.. list-table:: Front-end runs after ``ce7065b``
+   :header-rows: 1
+
+   * - Run
+     - RTL
+     - Worst path
+     - Slack (ps)
+     - Estimate (ps)
+     - Cells
+   * - ``make build/synth/large/sy_fetch/run.ok``
+     - ``a2cb643``
+     - ``commit_i[188]`` to ``u_pa.u_loop.saved_q[17]``
+     - -179.2
+     - 29.1
+     - 64,021
+   * - ``make build/synth/large-i4/sy_fetch_pa/run.ok``
+     - ``7981407``
+     - ``fb_tag_i`` to ``dly_ok_o`` (estimate)
+     - -88.9
+     - 35.1
+     - not recorded
+
+Both meet the layout estimate. The ideal-clock miss of ``sy_fetch`` comes from
+nets of 64 and 62 loads, which the estimate buffers, and that of
+``sy_fetch_pa`` from logic depth between the fetch-buffer tags and the loop
+setup pre-decode.
+
 The large ITCM takes sixteen ``fakeram_256x128`` and the large DTCM 64 of them
 (16 banks of 1,024 rows by 128 bits).
 
