@@ -11,10 +11,13 @@ corners.
 The synthesis figures were measured on the RTL of commit ``ce7065b`` by
 ``make synth``, with the flow of the same commit. The layout figures were
 measured on the RTL of ``ce7065b`` as well, with the flow that the Layout
-section names. The equivalence and netlist-check figures were measured on the
-RTL of commit ``d20d0db`` with the flow of commit ``031e541``, by the make
-target that each table names. The RTL after ``d20d0db`` has not been checked
-for equivalence, and its netlist has not been simulated.
+section names. The small build whole was proved equal to its RTL, and its
+synthesized netlist simulated, on ``ce7065b``. The large blocks were last
+proved on the RTL of ``d20d0db``. Each figure names its make target and
+commit. The RTL merged after ``ce7065b`` (the side buffer, the loop buffer,
+the delay-packet check, the PC wrap and the dispatch reset) has not been laid
+out, proved or simulated as a netlist, except ``sy_fetch_pa`` and the
+front-end synthesis runs given below.
 
 Constraints
 -----------
