@@ -125,7 +125,8 @@ def wide_packet(params, size):
     """A packet of size ops that needs no unit twice and may sit in any delay packet.
 
     It reads v14, r20 and r21, and VEXT takes the SLS slot."""
-    packet = [isa.addi(3, 3, 1), isa.nop(), isa.vext(24, 14, 3, 2), isa.vbcst(SCRATCH_V, 3, 'i32')]
+    packet = [isa.addi(3, 3, 1), isa.nop(), isa.vext(24, 14, 3, 2),
+              isa.vbcst(SCRATCH_V, 3, 'i32')]
     if params['issue_w'] == 8:
         packet[1:1] = [isa.addi(4, 4, 1)]
         packet += [isa.vmacs(7, 14, 3, ow=True), isa.vld(12, 20, 0), isa.vld(13, 21, 0)]
@@ -232,6 +233,25 @@ def expect_words(dtcm, address, expected, what):
 
 
 # CYCLE TRACE
+def itcm_old_arg(words):
+    """+itcm_old for (address, word) pairs loaded in place of the image."""
+    return '+itcm_old=' + ','.join(f'{address:x}:{word:x}' for address, word in words)
+
+
+def itcm_rewrite_arg(rewrites):
+    """+itcm_rewrite for (trigger pc, count, address, bytes) rewrites."""
+    return '+itcm_rewrite=' + ','.join(f'{pc:x}:{count}:{address:x}:{size:x}'
+                                       for pc, count, address, size in rewrites)
+
+
+def rewrite_count_problems(case_dir, expected):
+    """A problem unless exactly the expected number of ITCM rewrites ran."""
+    windows = sim_lines(case_dir, 'tb control: ITCM rewrite')
+    if len(windows) != expected:
+        return [f'{len(windows)} of {expected} ITCM rewrites ran']
+    return []
+
+
 def trace(case_dir):
     """(cycle, kind, value, pc) of the commits, takes and exceptions that +commit_trace prints.
 

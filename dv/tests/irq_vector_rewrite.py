@@ -1,6 +1,6 @@
 from dv.model import isa
-from dv.tests.common import Case, const, emit, finish, irq_script, line_bytes, log_events, nops, \
-    program, sim_lines
+from dv.tests.common import Case, const, emit, finish, irq_script, itcm_old_arg, itcm_rewrite_arg, \
+    line_bytes, log_events, nops, program, rewrite_count_problems
 from dv.tests.irq_entry_timing import entry_address
 
 BANK = 5
@@ -78,16 +78,13 @@ def build(params):
     labels = prog.labels
     script = irq_script(*[(labels[label], 1, line, delay, delay, pulse, 0)
                           for label, line, delay, pulse in raises])
-    old = '+itcm_old=' + ','.join(f'{address:x}:{word:x}' for address, word in old_words)
-    rewrite = '+itcm_rewrite=' + ','.join(f'{labels[label]:x}:1:{address:x}:{line_size:x}'
-                                          for label, address in rewrites)
+    old = itcm_old_arg(old_words)
+    rewrite = itcm_rewrite_arg((labels[label], 1, address, line_size)
+                               for label, address in rewrites)
     stream = f'+dma_stream={STREAM_BASE + BANK * width:x}:0:16'
 
     def sim_check(case_dir, result, params):
-        problems = []
-        windows = sim_lines(case_dir, 'tb control: ITCM rewrite')
-        if len(windows) != len(rewrites):
-            problems.append(f'{len(windows)} of {len(rewrites)} ITCM rewrites ran')
+        problems = rewrite_count_problems(case_dir, len(rewrites))
         taken = {line for _, line, _ in log_events(case_dir, 'I')}
         missing = [line for line, _, _, _ in BLOCKS if line not in taken]
         if missing:

@@ -1,5 +1,6 @@
 from dv.model import isa
-from dv.tests.common import Case, align, emit, finish, line_bytes, nops, program, sim_lines
+from dv.tests.common import Case, align, emit, finish, itcm_old_arg, itcm_rewrite_arg, line_bytes, \
+    nops, program, rewrite_count_problems
 
 BODY = 16
 COUNT = 12
@@ -58,15 +59,11 @@ def build(params):
     finish(prog)
 
     labels = prog.labels
-    old = '+itcm_old=' + ','.join(f'{labels[label]:x}:{word:x}' for label, word in patched)
-    rewrite = '+itcm_rewrite=' + ','.join(
-        f'{labels[label]:x}:{count}:{labels[target] // line * line:x}:{line:x}'
-        for label, count, target in rewrites)
+    old = itcm_old_arg((labels[label], word) for label, word in patched)
+    rewrite = itcm_rewrite_arg((labels[label], count, labels[target] // line * line, line)
+                               for label, count, target in rewrites)
 
     def sim_check(case_dir, result, params):
-        windows = sim_lines(case_dir, 'tb control: ITCM rewrite')
-        if len(windows) != len(rewrites):
-            return [f'{len(windows)} of {len(rewrites)} ITCM rewrites ran']
-        return []
+        return rewrite_count_problems(case_dir, len(rewrites))
 
     return Case(prog, sim_check=sim_check, plusargs=[old, rewrite, '+commit_trace'])
