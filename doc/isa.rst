@@ -348,6 +348,15 @@ With type complex int16 only ADD, SUB, NEG and CONJ are defined, each acting
 on both int16 lanes. Other codes and combinations are undefined, as are
 MIN, MAX, MINU, MAXU and AVG with ``s`` set.
 
+Software can rely on little for such an op, and the same holds for VLOGIC
+codes 5 to 7, VARITHS MIN and MAX with ``s`` set or on complex int16, and a
+left shift with ``rnd`` set. Its packet either raises the illegal-packet
+exception and commits nothing, or commits with the op writing at most its own
+destination, whose value is unspecified. No other state changes, no other
+exception is raised, the vector ops forwarded earlier complete as usual, and
+the core does not hang. The reference model takes the exception, whether or
+not the guard passes, and ``valu_undefined`` checks these rules on every build.
+
 With type complex int16, VCMP and VCMPS compare int16 lanes, and a scalar
 operand of VARITHS or VCMPS holds the whole pair (real part in bits 15:0), as
 for VBCST.
