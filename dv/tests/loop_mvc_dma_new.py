@@ -1,0 +1,66 @@
+from dv.model import isa
+from dv.tests.common import Case, align, emit, finish, itcm_old_arg, itcm_rewrite_arg, \
+    line_bytes, nops, program, rewrite_count_problems, sim_lines, trace
+from dv.tests.loop_setup_dma_new import BODY, COUNT, NEW_STEP, OLD_STEP, WAIT
+
+
+def build(params):
+    prog = program(params)
+    line = line_bytes(params)
+    ops = line // 4
+    olds = []
+    blocks = []  # (trigger label, patched label, label of the move to LC0)
+
+    # As in loop_setup_dma_new, but LOOP0 over the body is armed by moves to
+    # LS0, LE0 and LC0, as a handler restores a loop, instead of a setup. The
+    # write lands while the one-packet wait loop, also LOOP0, is live.
+    for pad in (0, 1, ops - 1):
+        for patched in (0, BODY - 1):
+            name = f'mvc_{pad}_{patched}'
+            emit(prog, isa.Ref(lambda address, labels, name=name:
+                               isa.movk(21, labels[f'{name}_0']), f'movk {name}'))
+            emit(prog, isa.Ref(lambda address, labels, name=name:
+                               isa.movk(22, labels[f'{name}_{BODY - 1}']), f'movk {name}'))
+            emit(prog, isa.movk(23, COUNT))
+            align(prog)
+            prog.label(f'{name}_trigger')
+            emit(prog, isa.loopi(0, f'{name}_wait', f'{name}_wait', WAIT))
+            nops(prog, 2)
+            prog.label(f'{name}_wait')
+            emit(prog, isa.nop())
+            align(prog)
+            nops(prog, ops + pad)
+            emit(prog, isa.mvc_to('ls0', 21))
+            emit(prog, isa.mvc_to('le0', 22))
+            prog.label(f'{name}_armed')
+            emit(prog, isa.mvc_to('lc0', 23))
+            nops(prog, 2)
+            for k in range(BODY):
+                prog.label(f'{name}_{k}')
+                if k == patched:
+                    emit(prog, isa.addi(20, 20, NEW_STEP))
+                    olds.append((f'{name}_{k}', isa.addi(20, 20, OLD_STEP)))
+                else:
+                    emit(prog, isa.addi(5 + k % 4, 5 + k % 4, 1))
+            emit(prog, isa.addi(9, 9, 1))
+            blocks.append((f'{name}_trigger', f'{name}_{patched}', f'{name}_armed'))
+    finish(prog)
+
+    labels = prog.labels
+    old = itcm_old_arg((labels[label], word) for label, word in olds)
+    rewrite = itcm_rewrite_arg((labels[trigger], 1, labels[patched] // line * line, line)
+                               for trigger, patched, _ in blocks)
+
+    def sim_check(case_dir, result, params):
+        problems = rewrite_count_problems(case_dir, len(blocks))
+        ends = [int(text.split()[-1]) for text in sim_lines(case_dir, 'tb control: ITCM rewrite')]
+        commits = {}
+        for cycle, kind, _, pc in trace(case_dir):
+            if kind == 'commit':
+                commits.setdefault(pc, cycle)
+        for (_, _, armed), end in zip(blocks, ends):
+            if commits.get(labels[armed], 0) <= end:
+                problems.append(f'{armed} committed before the rewrite ended in cycle {end}')
+        return problems
+
+    return Case(prog, sim_check=sim_check, plusargs=[old, rewrite, '+commit_trace'])
