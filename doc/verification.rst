@@ -275,6 +275,9 @@ Running
 1, and ``make random`` runs random programs with seeds 1 to 8 on the same
 builds. ``make mutants`` runs the mutant table and ``make formal`` the proofs. ``make test BUILD=small
 TESTS=fir SEED=2`` runs one case with another seed.
+The test ``random_mix`` runs a generated program under random interrupts and
+NMIs, with background DMA traffic into the DTCM, DMA rewrites of its own ITCM
+lines from random commits, and one bus error, and it takes any seed.
 ``python3 dv/run_tests.py --model-only`` checks the programs on the model alone.
 Tests listed in ``dv/tests/known_issues.txt`` run and are reported, but do not
 fail the suite. That file is the project's one list of known issues, and also
