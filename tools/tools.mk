@@ -4,7 +4,17 @@ POPPY ?= poppy
 # SIMULATOR
 # dv/run_tests.py appends the file lists, -G overrides, testbench, --top and --seed.
 SIM := $(POPPY) sim
-SIM_FLAGS := --timescale 1ns/1ps
+
+# The runner keeps every core busy with tests side by side, so each run gets
+# one thread.
+SIM_THREADS ?= 1
+
+# The tests of one build share a compiled image, which Poppy keeps in its
+# cache and checks against the sources on every run. Copies of the RTL (the
+# mutant rows) are compiled once each and keep no cache.
+SIM_CACHE ?= $(if $(filter rtl,$(RTL_DIR)),$(abspath $(WORK_DIR))/sim-cache)
+SIM_FLAGS := --timescale 1ns/1ps --threads $(SIM_THREADS) $(if $(SIM_CACHE),--cache $(SIM_CACHE))
+
 # Top module and seed of a simulator run, for the unit testbenches
 SIM_TOP := --top
 SIM_SEED := --seed
