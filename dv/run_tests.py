@@ -5,10 +5,10 @@ import importlib
 import inspect
 import os
 import re
+import resource
 import shlex
 import subprocess
 import sys
-import threading
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[1]
@@ -76,36 +76,43 @@ COVER_LIST = ROOT / 'dv' / 'coverage' / 'cover.f'
 
 
 class Verilator:
-    """One executable per build, compiled on first use."""
+    """One executable per build, compiled before the runs start."""
 
     def __init__(self, rtl_dir, work_dir, jobs=4, coverage=False):
         self.rtl_dir = rtl_dir
         self.work_dir = work_dir
         self.jobs = jobs
         self.coverage = coverage
-        self.lock = threading.Lock()
         self.built = {}
 
-    def executable(self, build, overrides):
-        with self.lock:
-            if build not in self.built:
-                folder = self.work_dir / build / ('verilator-coverage' if self.coverage else 'verilator')
-                folder.mkdir(parents=True, exist_ok=True)
-                command = ['verilator', '--binary', '--timing', '--assert', '--timescale', '1ns/1ps',
-                           '-Wno-fatal', '-Wno-lint', '-Wno-style', '--top-module', 'tb_top',
-                           '-Mdir', str(folder), '-o', 'tb_top', '-j', str(self.jobs)]
-                command += overrides + source_lists(self.rtl_dir)
-                if self.coverage:
-                    command += ['--coverage-line', '--coverage-user', '-F', str(COVER_LIST)]
-                log = folder / 'build.log'
-                with log.open('w') as stream:
-                    stream.write(shlex.join(command) + '\n')
-                    stream.flush()
-                    code = subprocess.run(command, stdout=stream, stderr=subprocess.STDOUT).returncode
-                self.built[build] = (folder / 'tb_top') if code == 0 else None
-                if code != 0:
-                    print(f'verilator build of {build} failed, see {log}', flush=True)
-            return self.built[build]
+    def build_all(self, builds):
+        # Much of verilating runs on one thread, so the builds go side by side
+        # and share out the compile jobs.
+        jobs = max(1, self.jobs // len(builds))
+        with concurrent.futures.ThreadPoolExecutor(max_workers=len(builds)) as pool:
+            self.built = dict(zip(builds, pool.map(lambda build: self.compile(build, jobs), builds)))
+
+    def compile(self, build, jobs):
+        folder = self.work_dir / build / ('verilator-coverage' if self.coverage else 'verilator')
+        folder.mkdir(parents=True, exist_ok=True)
+        command = ['verilator', '--binary', '--timing', '--assert', '--timescale', '1ns/1ps',
+                   '-Wno-fatal', '-Wno-lint', '-Wno-style', '--top-module', 'tb_top',
+                   '-Mdir', str(folder), '-o', 'tb_top', '-j', str(jobs)]
+        command += build_overrides(self.rtl_dir, build) + source_lists(self.rtl_dir)
+        if self.coverage:
+            command += ['--coverage-line', '--coverage-user', '-F', str(COVER_LIST)]
+        log = folder / 'build.log'
+        with log.open('w') as stream:
+            stream.write(shlex.join(command) + '\n')
+            stream.flush()
+            code = subprocess.run(command, stdout=stream, stderr=subprocess.STDOUT).returncode
+        if code != 0:
+            print(f'verilator build of {build} failed, see {log}', flush=True)
+            return None
+        return folder / 'tb_top'
+
+    def executable(self, build):
+        return self.built.get(build)
 
 
 def random_init_flags(seed):
@@ -118,7 +125,7 @@ def simulate(sim, verilator, case_dir, build, overrides, seed, plusargs, rtl_dir
              random_init=False):
     log = case_dir / 'sim.log'
     if sim == 'verilator':
-        executable = verilator.executable(build, overrides)
+        executable = verilator.executable(build)
         if executable is None:
             return False, 'testbench did not build'
         command = [str(executable), f'+verilator+seed+{seed}', '+verilator+error+limit+100']
@@ -279,6 +286,21 @@ def mac_busy_problems(log, minimum):
     return []
 
 
+# CPU TIME
+def cpu_seconds():
+    """User and system time of this process and its finished children."""
+    own = resource.getrusage(resource.RUSAGE_SELF)
+    children = resource.getrusage(resource.RUSAGE_CHILDREN)
+    return own.ru_utime + own.ru_stime + children.ru_utime + children.ru_stime
+
+
+def timed_case(name, build, seed, args, verilator):
+    # Each worker process runs one case at a time, so the difference is the case's own.
+    start = cpu_seconds()
+    problems = run_case(name, build, seed, args, verilator)
+    return problems, cpu_seconds() - start
+
+
 # SUITE
 def test_names():
     return sorted(path.stem for path in TESTS_DIR.glob('*.py') if path.stem not in NOT_TESTS)
@@ -334,15 +356,26 @@ def main():
         args.sim = simulator_command(args.sim)
     verilator = Verilator(args.rtl_dir, args.work_dir, max(1, args.jobs), args.coverage)
     issues = known_issues()
+    times = []
+    if args.sim == 'verilator' and not args.model_only:
+        start = cpu_seconds()
+        verilator.build_all(builds)
+        times.append((cpu_seconds() - start, 'verilator builds'))
 
-    runs = [(name, build, seed) for build in builds for name in tests for seed in seeds]
+    # The model is Python and holds the interpreter lock while it runs, so
+    # every case gets a process of its own.
+    # Wider builds run longest, so they start first and leave a short tail.
+    widths = {build: build_params(build_overrides(args.rtl_dir, build)) for build in builds}
+    order = sorted(builds, key=lambda build: -widths[build]['issue_w'] * widths[build]['vlen'])
+    runs = [(name, build, seed) for build in order for name in tests for seed in seeds]
     passed = failed = known = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {pool.submit(run_case, *run, args, verilator): run for run in runs}
+    with concurrent.futures.ProcessPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = {pool.submit(timed_case, *run, args, verilator): run for run in runs}
         for future in concurrent.futures.as_completed(futures):
             name, build, seed = futures[future]
             try:
-                problems = future.result()
+                problems, seconds = future.result()
+                times.append((seconds, f'{name} {build} seed {seed}'))
             except Exception as error:  # a broken test definition fails like any other
                 problems = [f'{type(error).__name__}: {error}']
             where = f'{name} [{build} seed {seed}]'
@@ -360,6 +393,10 @@ def main():
                     print(f'     {problem}', flush=True)
     if known:
         print(f'{known} known issues')
+    args.work_dir.mkdir(parents=True, exist_ok=True)
+    (args.work_dir / 'cpu_times.txt').write_text(
+        ''.join(f'{seconds:8.1f}  {what}\n' for seconds, what in sorted(times, reverse=True)))
+    print(f'CPU time {sum(seconds for seconds, _ in times):.0f} s, each run in {args.work_dir / "cpu_times.txt"}')
     print(f'{passed} passed, {failed} failed')
     return 1 if failed else 0
 
