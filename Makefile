@@ -140,14 +140,15 @@ COVERAGE_RUN := $(PYTHON) dv/run_tests.py --sim verilator --coverage --jobs $(CO
   --rtl-dir $(RTL_DIR) --work-dir $(COVERAGE_DIR) --builds "$(COVERAGE_BUILDS)"
 
 # Case folders are cleared and the Verilator builds kept, which Verilator
-# reuses while their sources and options are unchanged.
+# reuses while their sources and options are unchanged. The random programs
+# take the random seeds and every other test the seed, in one run that
+# builds each testbench once.
 coverage:
 	mkdir -p $(COVERAGE_DIR)
 	find $(COVERAGE_DIR) -mindepth 2 -maxdepth 2 ! -name verilator-coverage -exec rm -rf {} +
 	rm -f $(COVERAGE_DIR)/merged.dat
 	status=0; \
-	$(COVERAGE_RUN) --seeds "$(SEED)" || status=1; \
-	$(COVERAGE_RUN) --seeds "$(RANDOM_SEEDS)" --tests random_prog || status=1; \
+	$(COVERAGE_RUN) --seeds "$(SEED)" --random-seeds "$(RANDOM_SEEDS)" || status=1; \
 	$(PYTHON) dv/coverage/report.py --work-dir $(COVERAGE_DIR) --builds "$(COVERAGE_BUILDS)" \
 	  --rtl-dir $(RTL_DIR) --line-min $(COVERAGE_LINE_MIN) --branch-min $(COVERAGE_BRANCH_MIN) || status=1; \
 	exit $$status

@@ -326,6 +326,8 @@ def main():
     parser.add_argument('--build', '--builds', dest='builds', action='append', default=[],
                         help='build name from rtl/builds.mk, repeatable or space separated')
     parser.add_argument('--seed', '--seeds', dest='seeds', action='append', default=[])
+    parser.add_argument('--random-seeds', action='append', default=[],
+                        help='seeds of random_prog, in place of --seeds')
     parser.add_argument('--test', '--tests', dest='tests', action='append', default=[])
     parser.add_argument('--sim', help="'verilator', or the simulator command "
                         '(default: SIM_CMD, SIM with SIM_FLAGS, or SY_SIM from the environment)')
@@ -346,6 +348,7 @@ def main():
         return 0
     builds = words_of(args.builds) or ['small']
     seeds = [int(seed) for seed in words_of(args.seeds)] or [1]
+    random_seeds = [int(seed) for seed in words_of(args.random_seeds)] or seeds
     tests = words_of(args.tests) or names
     unknown = sorted(set(tests) - set(names))
     if unknown:
@@ -367,7 +370,8 @@ def main():
     # Wider builds run longest, so they start first and leave a short tail.
     widths = {build: build_params(build_overrides(args.rtl_dir, build)) for build in builds}
     order = sorted(builds, key=lambda build: -widths[build]['issue_w'] * widths[build]['vlen'])
-    runs = [(name, build, seed) for build in order for name in tests for seed in seeds]
+    runs = [(name, build, seed) for build in order for name in tests
+            for seed in (random_seeds if name == 'random_prog' else seeds)]
     passed = failed = known = 0
     with concurrent.futures.ProcessPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = {pool.submit(timed_case, *run, args, verilator): run for run in runs}
