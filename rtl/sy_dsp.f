@@ -29,6 +29,8 @@ vector/sy_valu_adder.sv
 vector/sy_valu_decode.sv
 vector/sy_valu_word.sv
 vector/sy_valu.sv
+vector/sy_vissue_rf.sv
+vector/sy_vissue_stage.sv
 vector/sy_vissue.sv
 vector/sy_vmac.sv
 vector/sy_vperm.sv
