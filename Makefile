@@ -49,6 +49,8 @@ synth: $(SYNTH_REPORT)
 # with narrower vectors or with fewer slots, as the build names below say. The
 # fetch buffer and line select are laid out in the whole fetch at four slots,
 # and the vector load-store unit with 128-bit vectors over 32-bit banks.
+# The vector issue stage is laid out at full size and the vector register file
+# with 256-bit vectors.
 PARAMS_large-v256 := $(patsubst -GVLEN=%,-GVLEN=256,$(PARAMS_large))
 PARAMS_large-v128 := $(patsubst -GVLEN=%,-GVLEN=128,$(PARAMS_large))
 PARAMS_large-i4 := $(patsubst -GISSUE_W=%,-GISSUE_W=4,$(PARAMS_large))
@@ -57,7 +59,7 @@ PNR_BLOCKS := small/sy_dsp \
               $(addprefix large/,sy_dispatch sy_scalar_rf sy_pred_rf sy_salu sy_branch sy_sls \
                 sy_vcap sy_ctrl sy_vq sy_dtcm sy_dma_slave sy_fetch_itcm sy_fetch_align) \
               $(addprefix large-i4/,sy_fetch_pa sy_fetch) $(addprefix large-v256/,sy_valu sy_vperm) \
-              large-v128/sy_vmac large-v128-w32/sy_vlsu
+              large/sy_vissue_stage large-v256/sy_vissue_rf large-v128/sy_vmac large-v128-w32/sy_vlsu
 PNR_REPORT := $(PNR_DIR)/summary.txt
 SYNTH_STAGED ?= $(PNR_BLOCKS)
 
