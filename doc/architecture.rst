@@ -85,7 +85,7 @@ Pipeline
      - ``sy_sls``
      - load alignment and write-back
    * - VR
-     - ``sy_vissue``
+     - ``sy_vissue_stage``, ``sy_vissue_rf``
      - queue head, vector and lane-predicate register read, VALU decode and adder operands, issue
    * - V1..V3
      - ``sy_valu``, ``sy_vperm``, ``sy_vmac``, ``sy_vlsu``
