@@ -7,7 +7,7 @@ SYNTH_WHOLE_BUILDS := small large
 SYNTH_UNIT_BUILD := large
 SYNTH_UNITS := sy_fetch sy_dispatch sy_scalar_rf sy_pred_rf sy_salu sy_branch \
                sy_sls sy_vcap sy_ctrl sy_vq sy_vissue sy_valu sy_vperm sy_vmac \
-               sy_vlsu sy_dtcm sy_dma_slave
+               sy_vlsu sy_dtcm sy_dma_slave sy_vissue_stage sy_vissue_rf
 
 SYNTH_DIR := $(WORK_DIR)/synth
 SYNTH_SDC ?= syn/$(TOP).sdc
