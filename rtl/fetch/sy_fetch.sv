@@ -62,6 +62,8 @@ module sy_fetch
   // PACKET ASSEMBLY
   logic [FB_LINES-1:0][LINE_AW-1:0] fb_tag_q;
   logic [FB_LINES-1:0]              fb_data_valid_q;
+  logic [FB_LINES-1:0]              fb_written_q;  // the DMA wrote the line after its fetch
+  logic [FB_LINES-1:0][        1:0] fb_stale_q;  // and loop n must not replay the old words
   logic [FB_LINES-1:0][ LINE_W-1:0] fb_data_q;
   logic [   FB_AW-1:0]              fb_head_q;
   logic [     FB_AW:0]              fb_count_q;
@@ -76,10 +78,15 @@ module sy_fetch
   logic [         1:0][LINE_AW-1:0] follow_end;
   logic [         1:0][LINE_AW-1:0] follow_start;
   logic                             dma_write;
+  logic [ LINE_AW-1:0]              dma_line;
   logic [    XLEN-1:0]              vec_next_pc;
   logic                             vec_branch_q;
   logic [   SEQ_W-1:0]              vec_seq;
   logic                             pa_empty;
+  logic [         1:0]              loop_settled;
+  logic [         1:0]              loop_setup;
+
+  assign dma_line = itcm_dma_req_i.addr[LINE_SHIFT+:LINE_AW];
 
   sy_fetch_pa #(
       .ISSUE_W   (ISSUE_W),
@@ -90,6 +97,7 @@ module sy_fetch
       .rst_ni         (rst_ni),
       .fb_tag_i       (fb_tag_q),
       .fb_data_valid_i(fb_data_valid_q),
+      .fb_stale_i     (fb_stale_q),
       .fb_data_i      (fb_data_q),
       .fb_head_i      (fb_head_q),
       .fb_count_i     (fb_count_q),
@@ -105,7 +113,9 @@ module sy_fetch
       .follow_end_o   (follow_end),
       .follow_start_o (follow_start),
       .lb_inval_i     (dma_write),
-      .lb_dma_line_i  (itcm_dma_req_i.addr[LINE_SHIFT+:LINE_AW]),
+      .lb_dma_line_i  (dma_line),
+      .settled_o      (loop_settled),
+      .setup_o        (loop_setup),
       .vec_next_pc_i  (vec_next_pc),
       .vec_branch_i   (vec_branch_q),
       .vec_seq_o      (vec_seq),
@@ -319,6 +329,33 @@ module sy_fetch
 
   assign tail = head_d + count_base[FB_AW-1:0];
 
+  // DMA WRITE MARKS
+  // A DMA write marks every copy of its line, including one whose data is
+  // still on its way, and only a later fetch into the entry clears the mark.
+  // A loop running on a setup that committed before the write may replay the
+  // old words, so the write marks the line stale only for the other loop. A
+  // setup that leaves PA or commits later takes over every earlier write.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fb_written_q <= '0;
+      fb_stale_q   <= '0;
+    end else begin
+      for (int unsigned e = 0; e < FB_LINES; e++) begin
+        logic hit;
+        hit = dma_write && fb_tag_q[e] == dma_line;
+        fb_written_q[e] <= fb_written_q[e] || hit;
+        fb_stale_q[e] <= fb_stale_q[e] | ({2{hit}} & ~loop_settled) |
+                         (loop_setup & {2{fb_written_q[e] || hit}});
+      end
+      if (fetch_gnt && fetch_to_buffer) begin
+        fb_written_q[tail]           <= 1'b0;
+        fb_written_q[tail+FB_AW'(1)] <= 1'b0;
+        fb_stale_q[tail]             <= '0;
+        fb_stale_q[tail+FB_AW'(1)]   <= '0;
+      end
+    end
+  end
+
   // Returning data is dropped when its entry did not survive this cycle's
   // pops, flush or truncation.
   always_comb begin
@@ -507,6 +544,7 @@ module sy_fetch
 
   `SY_ASSERT(vec_grant_bound, vec_lost ##1 vec_lost ##1 vec_lost |=> !vec_lost)
   `SY_ASSERT_NEVER(idle_with_packet, idle_o && pkt_o.valid)
+  `SY_ASSERT_NEVER(mark_with_fetch, dma_write && fetch_gnt)
 `endif
 
 endmodule

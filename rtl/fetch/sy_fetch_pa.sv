@@ -17,6 +17,7 @@ module sy_fetch_pa
     // fetch buffer, in stream order from the head
     input logic [FB_LINES-1:0][LINE_AW-1:0] fb_tag_i,
     input logic [FB_LINES-1:0] fb_data_valid_i,
+    input logic [FB_LINES-1:0][1:0] fb_stale_i,
     input logic [FB_LINES-1:0][LINE_W-1:0] fb_data_i,
     input logic [FB_AW-1:0] fb_head_i,
     input logic [FB_AW:0] fb_count_i,
@@ -34,6 +35,8 @@ module sy_fetch_pa
     output logic [1:0][LINE_AW-1:0] follow_start_o,
     input logic lb_inval_i,  // DMA write into the ITCM
     input logic [LINE_AW-1:0] lb_dma_line_i,
+    output logic [1:0] settled_o,  // loop n runs on a committed setup
+    output logic [1:0] setup_o,  // a setup of loop n leaves PA or commits
     // side-buffer packet
     input logic [XLEN-1:0] vec_next_pc_i,
     input logic vec_branch_i,
@@ -95,6 +98,8 @@ module sy_fetch_pa
   logic                next_valid;
   logic                next_in_use;
   logic                next_tag_ok;
+  logic [         1:0] line_stale;
+  logic [         1:0] next_stale;
   logic                crosses;
   logic                delay_lines_ok;
   logic                fifo_ctl;
@@ -110,6 +115,7 @@ module sy_fetch_pa
       .rst_ni          (rst_ni),
       .fb_tag_i        (fb_tag_i),
       .fb_data_valid_i (fb_data_valid_i),
+      .fb_stale_i      (fb_stale_i),
       .fb_data_i       (fb_data_i),
       .fb_head_i       (fb_head_i),
       .fb_count_i      (fb_count_i),
@@ -122,6 +128,8 @@ module sy_fetch_pa
       .next_valid_o    (next_valid),
       .next_in_use_o   (next_in_use),
       .next_tag_ok_o   (next_tag_ok),
+      .line_stale_o    (line_stale),
+      .next_stale_o    (next_stale),
       .cross_o         (crosses),
       .delay_lines_ok_o(delay_lines_ok),
       .ctl_o           (fifo_ctl),
@@ -174,6 +182,8 @@ module sy_fetch_pa
   logic [LOOP_SLOT_W-1:0]           peek_slot;
   logic                             lb_hit;
   logic                             inval;
+  logic                             stale_release;
+  logic [            1:0]           loop_region;
   logic                             lb_dma_hit;
   logic                             lb_tail;
   logic                             slot_zero;
@@ -407,6 +417,9 @@ module sy_fetch_pa
       .dma_write_i    (lb_inval_i),
       .dma_line_i     (lb_dma_line_i),
       .dma_hit_i      (lb_dma_hit),
+      .release_i      (stale_release),
+      .region_o       (loop_region),
+      .settled_o      (settled_o),
       .inval_o        (inval),
       .follow_ok_o    (follow_ok_o),
       .follow_ret_ok_o(follow_ret_ok_o),
@@ -469,6 +482,59 @@ module sy_fetch_pa
     end
   end
 
+  // DMA-WRITTEN LINES
+  // A packet that would be captured from a line the DMA wrote after its fetch
+  // refetches the line instead, so that no pass replays the old words. A
+  // delay packet of a committed branch cannot wait, and a packet refetched
+  // once goes on whatever the DMA did since, to avoid starving fetch. Such a
+  // packet runs uncaptured, releases the loop buffer and drains the fetch
+  // buffer at the next packet outside the branch shadow, because the marked
+  // copy can still be the first one a later pass finds.
+  logic stale;
+  logic stale_capture;
+  logic stale_hold;
+  logic drain_hold;
+  logic stale_refetch;
+  logic retry_q;  // the packet in PA was refetched for a mark
+  logic drain_q;
+  logic resteer_d;
+
+  assign stale = fifo_first_ok && |(loop_region & (line_stale | (crosses ? next_stale : 2'b00)));
+  assign stale_capture = in_region && !lb_hit && stale;
+  assign stale_hold = stale_capture && !retry_q && branch_left_q == 2'd0;
+  assign drain_hold = drain_q && !lb_hit && branch_left_q == 2'd0;
+  assign stale_refetch = stale_hold || drain_hold;
+  assign stale_release = emit && stale_capture;
+
+  always_comb begin
+    setup_o = '0;
+    if (emit && is_setup) begin
+      setup_o[setup_n] = 1'b1;
+    end
+    if (commit_i.valid && commit_i.loop_set) begin
+      setup_o[commit_i.loop_n] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retry_q <= 1'b0;
+      drain_q <= 1'b0;
+    end else begin
+      if (redirect_i.valid || emit) begin
+        retry_q <= 1'b0;
+      end else if (resteer_d && stale_refetch) begin
+        retry_q <= 1'b1;
+      end
+
+      if (redirect_i.valid || resteer_d) begin
+        drain_q <= 1'b0;
+      end else if (stale_release) begin
+        drain_q <= 1'b1;
+      end
+    end
+  end
+
   // EMISSION
   logic emit_ok;
   logic overflow;
@@ -479,9 +545,10 @@ module sy_fetch_pa
   assign emit_ok = run_i && !resteer_q && avail && !loop_stall;
   assign emit = emit_ok && !redirect_i.valid && queue_count_q < Q_W'(Q_DEPTH) &&
                 !(branch_commit && remaining == 2'd0) &&
-                !(late_commit && remaining == 2'd1) && !late_pc_q;
+                !(late_commit && remaining == 2'd1) && !late_pc_q &&
+                !(stale_refetch && !branch_commit);
   assign overflow = in_region && !lb_hit && !slot_free;
-  assign capture = emit && in_region && !lb_hit && slot_free;
+  assign capture = emit && in_region && !lb_hit && slot_free && !stale;
   assign pc_after = ((eff_left == 2'd1) ? eff_target : back ? back_pc : seq_pc) & PC_MASK;
 
   always_comb begin
@@ -538,7 +605,6 @@ module sy_fetch_pa
   logic at_target_q;
   logic miss_first;
   logic miss_next;
-  logic resteer_d;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -560,7 +626,7 @@ module sy_fetch_pa
                      (next_in_use ? !next_tag_ok : fetch_line_i != pc_line + LINE_AW'(1));
   assign resteer_d = run_i && !resteer_q && !redirect_i.valid && !branch_commit && !late_pc_q &&
                      !lb_hit &&
-                     (miss_first || miss_next);
+                     (miss_first || miss_next || stale_refetch);
   assign resteer_o = resteer_q;
   assign resteer_line_o = pc_line;
   assign target_fetch_o = !redirect_i.valid &&
@@ -753,6 +819,10 @@ module sy_fetch_pa
   `SY_ASSERT(issued_tracks_ex1, issued_in_ex_q |-> ex_valid_i && ex_seq_i == issued_seq_q)
   `SY_ASSERT(capture_slot_legal, capture |-> slot_free)
   `SY_ASSERT(overflow_raised, emit && overflow |-> pkt_new.exc)
+  `SY_ASSERT_NEVER(stale_refetch_with_emit, emit && resteer_d)
+  `SY_COVER(stale_line_refetched, resteer_d && stale_hold)
+  `SY_COVER(stale_packet_released, stale_release)
+  `SY_COVER(stale_line_drained, resteer_d && drain_hold)
   `SY_COVER(one_packet_body_repeat, emit && back && back_pc == pc_q ##1 emit && lb_hit)
   `SY_COVER(back_edge_from_buffer, emit && back ##1 emit && lb_hit)
   `SY_COVER(loop_overflow, emit && overflow)
