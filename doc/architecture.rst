@@ -183,6 +183,41 @@ interrupts. An AXI master access goes out only in a
 cycle in which its packet could otherwise commit, and from then on the packet
 is not pre-empted.
 
+DMA writes and the fetch buffer
+-------------------------------
+
+F0 fetches two lines at a time into an 8-line fetch buffer, and PA assembles
+packets from it or reads them from the loop buffer. A DMA write granted at the
+ITCM marks every fetch-buffer copy of its line, a copy whose data is still in
+F1 included, as stale for each hardware loop that is not live on a committed
+setup. A setup that leaves PA or commits later marks every line the DMA has
+written since its fetch as stale for its own loop. Only a new fetch into the
+entry clears the marks. PA reads them only for packets that it would capture,
+so a packet outside loop bodies can run the old words until its line is
+fetched again, and so can a loop that was already running when the write came.
+
+A packet that PA would capture (it lies in the body of a live loop and is not
+read from the loop buffer) and that starts in a line marked stale for that
+loop, or crosses into one, does not leave PA. PA fetches its line again, as
+after a fetch-buffer miss, and the packet leaves with the words read after the
+write. The refetch also renews the lines after it. With the ITCM free it
+leaves 3 EX1 cycles empty before that packet in the first pass, and the later
+passes run from the loop buffer with no bubble (``loop_setup_after_dma``,
+``make test``).
+
+Two kinds of packet leave PA from a marked line all the same:
+
+- a delay packet of a branch that has committed, because the commit rule
+  promised it to EX1
+- a packet that has already been fetched again for a mark, because a DMA that
+  keeps writing the line would otherwise hold fetch off for its whole burst
+
+Such a packet is not captured and releases the loop buffer. PA also fetches
+again at the next packet that it reads from the fetch buffer outside a branch
+shadow. That drops every marked copy, which the release alone does not do when
+a later pass would find the marked copy first. The branch commit rule does not
+look at marks.
+
 Interrupt entry
 ---------------
 
