@@ -46,9 +46,9 @@ module sy_fetch_loop
     input logic dma_write_i,
     input logic [LINE_AW-1:0] dma_line_i,
     input logic dma_hit_i,  // the loop buffer holds a packet of that line
-    input logic release_i,  // a packet left PA uncaptured from a DMA-written line
     output logic [1:0] region_o,  // the packet lies in the capture region of loop n
     output logic [1:0] settled_o,  // loop n is live on a committed setup
+    output logic [1:0] pending_o,  // loop n is live on a setup still in flight
     output logic inval_o,
     // back-edge hints for F0
     output logic [1:0] follow_ok_o,  // no return commits this cycle
@@ -92,7 +92,7 @@ module sy_fetch_loop
   logic                                   dma_inval;
   logic                                   inval;
 
-  assign inval   = dma_inval || creg_inval || release_i;
+  assign inval   = dma_inval || creg_inval;
   assign inval_o = inval;
 
   // LOOP WINDOWS
@@ -163,6 +163,7 @@ module sy_fetch_loop
   always_comb begin
     for (int n = 0; n < 2; n++) begin
       settled_o[n] = live[n] && loop_q[n].known && !setup_pend[n];
+      pending_o[n] = live[n] && !settled_o[n];
     end
   end
   assign slot_free = !cur_slot[SP_W-1];

@@ -182,8 +182,8 @@ module sy_fetch_pa
   logic [LOOP_SLOT_W-1:0]           peek_slot;
   logic                             lb_hit;
   logic                             inval;
-  logic                             stale_release;
   logic [            1:0]           loop_region;
+  logic [            1:0]           loop_pending;
   logic                             lb_dma_hit;
   logic                             lb_tail;
   logic                             slot_zero;
@@ -417,9 +417,9 @@ module sy_fetch_pa
       .dma_write_i    (lb_inval_i),
       .dma_line_i     (lb_dma_line_i),
       .dma_hit_i      (lb_dma_hit),
-      .release_i      (stale_release),
       .region_o       (loop_region),
       .settled_o      (settled_o),
+      .pending_o      (loop_pending),
       .inval_o        (inval),
       .follow_ok_o    (follow_ok_o),
       .follow_ret_ok_o(follow_ret_ok_o),
@@ -484,43 +484,46 @@ module sy_fetch_pa
 
   // DMA-WRITTEN LINES
   // A packet that would be captured from a line the DMA wrote after its fetch
-  // refetches the line instead, so that no pass replays the old words. A
-  // delay packet of a committed branch cannot wait, and a packet refetched
-  // once goes on whatever the DMA did since, to avoid starving fetch. Such a
-  // packet runs uncaptured, releases the loop buffer and drains the fetch
-  // buffer at the next packet outside the branch shadow, because the marked
-  // copy can still be the first one a later pass finds.
+  // refetches the line instead, so that no pass replays the old words. The
+  // delay packets of a branch and the packet after them cannot wait without
+  // delaying the branch or an interrupt take, and a packet refetched once
+  // goes on whatever the DMA did since, to avoid starving fetch. Such a packet
+  // runs uncaptured and leaves its slot empty for a later pass, and the next
+  // packet outside the shadow refetches, because the marked copy could still
+  // be the one a later pass finds. A write while a setup is in flight does
+  // the same for copies that PA has already passed.
   logic stale;
   logic stale_capture;
+  logic stale_exempt;
   logic stale_hold;
   logic drain_hold;
   logic stale_refetch;
+  logic stale_skip;
+  logic after_shadow_q;  // the packet in PA follows a third delay packet
   logic retry_q;  // the packet in PA was refetched for a mark
   logic drain_q;
   logic resteer_d;
 
   assign stale = fifo_first_ok && |(loop_region & (line_stale | (crosses ? next_stale : 2'b00)));
   assign stale_capture = in_region && !lb_hit && stale;
-  assign stale_hold = stale_capture && !retry_q && branch_left_q == 2'd0;
-  assign drain_hold = drain_q && !lb_hit && branch_left_q == 2'd0;
+  assign stale_exempt = dly_q != 2'd0 || after_shadow_q;
+  assign stale_hold = stale_capture && !stale_exempt && !retry_q;
+  assign drain_hold = drain_q && !stale_exempt;
   assign stale_refetch = stale_hold || drain_hold;
-  assign stale_release = emit && stale_capture;
-
-  always_comb begin
-    setup_o = '0;
-    if (emit && is_setup) begin
-      setup_o[setup_n] = 1'b1;
-    end
-    if (commit_i.valid && commit_i.loop_set) begin
-      setup_o[commit_i.loop_n] = 1'b1;
-    end
-  end
+  assign stale_skip = emit && stale_capture;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      retry_q <= 1'b0;
-      drain_q <= 1'b0;
+      after_shadow_q <= 1'b0;
+      retry_q        <= 1'b0;
+      drain_q        <= 1'b0;
     end else begin
+      if (redirect_i.valid) begin
+        after_shadow_q <= 1'b0;
+      end else if (emit) begin
+        after_shadow_q <= dly_q == 2'(BR_DELAY);
+      end
+
       if (redirect_i.valid || emit) begin
         retry_q <= 1'b0;
       end else if (resteer_d && stale_refetch) begin
@@ -529,9 +532,31 @@ module sy_fetch_pa
 
       if (redirect_i.valid || resteer_d) begin
         drain_q <= 1'b0;
-      end else if (stale_release) begin
+      end else if (stale_skip || (lb_inval_i && |loop_pending)) begin
         drain_q <= 1'b1;
       end
+    end
+  end
+
+  // Setups and loop-register moves take over the earlier DMA writes.
+  logic commit_move_n;
+
+  assign commit_move_n = commit_i.creg >= CR_LC1;
+
+  always_comb begin
+    setup_o = '0;
+    if (emit && is_setup) begin
+      setup_o[setup_n] = 1'b1;
+    end
+    if (emit && is_loop_move) begin
+      setup_o[move_n] = 1'b1;
+    end
+    if (commit_i.valid && commit_i.loop_set) begin
+      setup_o[commit_i.loop_n] = 1'b1;
+    end
+    if (commit_i.valid && commit_i.creg_we && commit_i.creg >= CR_LC0 &&
+        commit_i.creg <= CR_LE1) begin
+      setup_o[commit_move_n] = 1'b1;
     end
   end
 
@@ -546,7 +571,7 @@ module sy_fetch_pa
   assign emit = emit_ok && !redirect_i.valid && queue_count_q < Q_W'(Q_DEPTH) &&
                 !(branch_commit && remaining == 2'd0) &&
                 !(late_commit && remaining == 2'd1) && !late_pc_q &&
-                !(stale_refetch && !branch_commit);
+                !stale_refetch;
   assign overflow = in_region && !lb_hit && !slot_free;
   assign capture = emit && in_region && !lb_hit && slot_free && !stale;
   assign pc_after = ((eff_left == 2'd1) ? eff_target : back ? back_pc : seq_pc) & PC_MASK;
@@ -625,8 +650,7 @@ module sy_fetch_pa
   assign miss_next = fifo_first_ok && crosses &&
                      (next_in_use ? !next_tag_ok : fetch_line_i != pc_line + LINE_AW'(1));
   assign resteer_d = run_i && !resteer_q && !redirect_i.valid && !branch_commit && !late_pc_q &&
-                     !lb_hit &&
-                     (miss_first || miss_next || stale_refetch);
+                     ((!lb_hit && (miss_first || miss_next || stale_hold)) || drain_hold);
   assign resteer_o = resteer_q;
   assign resteer_line_o = pc_line;
   assign target_fetch_o = !redirect_i.valid &&
@@ -821,7 +845,9 @@ module sy_fetch_pa
   `SY_ASSERT(overflow_raised, emit && overflow |-> pkt_new.exc)
   `SY_ASSERT_NEVER(stale_refetch_with_emit, emit && resteer_d)
   `SY_COVER(stale_line_refetched, resteer_d && stale_hold)
-  `SY_COVER(stale_packet_released, stale_release)
+  `SY_COVER(stale_packet_skipped, stale_skip)
+  `SY_COVER(stale_skip_in_shadow, stale_skip && stale_exempt)
+  `SY_COVER(stale_skip_after_retry, stale_skip && retry_q)
   `SY_COVER(stale_line_drained, resteer_d && drain_hold)
   `SY_COVER(one_packet_body_repeat, emit && back && back_pc == pc_q ##1 emit && lb_hit)
   `SY_COVER(back_edge_from_buffer, emit && back ##1 emit && lb_hit)
