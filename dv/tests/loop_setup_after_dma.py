@@ -6,7 +6,7 @@ COUNT = 6
 WAIT = 80
 OLD_STEP, NEW_STEP = 1, 100
 REFETCH_GAP = 3  # empty EX1 cycles of a refetch with the ITCM free
-PLACES = ('start', 'first', 'last', 'cross')
+PLACES = ('start', 'first', 'last', 'cross', 'moves')
 
 
 def build(params):
@@ -28,6 +28,8 @@ def build(params):
         for place in PLACES:
             if place == 'start' and distance * ops_per_line > 12:
                 continue  # the start field of LOOPI reaches 15 words
+            if place == 'moves' and distance != 3:
+                continue
             name = f'd{distance}_{place}'
             align(prog)
             prog.label(f'{name}_trigger')
@@ -38,8 +40,19 @@ def build(params):
             wait_line = line_of(prog.addr - 4)
             target = wait_line + distance
 
-            prog.label(f'{name}_setup')
-            emit(prog, isa.loopi(0, f'{name}_start', f'{name}_end', COUNT))
+            # The moves arm LOOP0 as a handler restores it, LC0 last.
+            if place == 'moves':
+                for register, value in (('ls0', f'{name}_start'), ('le0', f'{name}_end')):
+                    emit(prog, isa.Ref(lambda address, labels, value=value:
+                                       isa.movk(14, labels[value]), f'movk {value}'))
+                    emit(prog, isa.mvc_to(register, 14))
+                emit(prog, isa.movk(14, COUNT))
+                prog.label(f'{name}_setup')
+                emit(prog, isa.mvc_to('lc0', 14))
+                target = line_of(prog.addr) + 2
+            else:
+                prog.label(f'{name}_setup')
+                emit(prog, isa.loopi(0, f'{name}_start', f'{name}_end', COUNT))
             nops(prog, 2)
             if place == 'start':
                 while prog.addr < target * line:
@@ -67,7 +80,7 @@ def build(params):
                 emit(prog, isa.addi(5 + j % 4, 5 + j % 4, 2))
             emit(prog, isa.addi(10, 10, 1))
             rewrites.append((f'{name}_trigger', target * line))
-            blocks.append(name)
+            blocks.append((name, place))
     finish(prog)
 
     labels = prog.labels
@@ -89,7 +102,7 @@ def build(params):
         commits = {}
         for cycle, _, _, pc in events:
             commits.setdefault(pc, cycle)
-        for name, (_, address) in zip(blocks, rewrites):
+        for (name, _), (_, address) in zip(blocks, rewrites):
             setup = commits.get(labels[f'{name}_setup'])
             if address not in done or setup is None:
                 problems.append(f'{name}: no rewrite or no setup commit in the trace')
@@ -97,9 +110,12 @@ def build(params):
                 problems.append(f'{name}: write ended in cycle {done[address]}, '
                                 f'setup committed in cycle {setup}')
 
-        # one refetch, at the first packet read from the written line, and
-        # no other empty EX1 cycle up to the packet after the last pass
-        for name, (_, address) in zip(blocks, rewrites):
+        # One refetch, at the first packet read from the written line, and no
+        # other empty EX1 cycle up to the packet after the last pass. Packets
+        # after a move to LC0 wait for it, so those blocks are not timed.
+        for (name, place), (_, address) in zip(blocks, rewrites):
+            if place == 'moves':
+                continue
             first = pcs.index(labels[f'{name}_setup'])
             last = len(pcs) - 1 - pcs[::-1].index(labels[f'{name}_end'])
             gaps = [(events[k][0] - events[k - 1][0] - 1, events[k][3])
