@@ -190,11 +190,12 @@ F0 fetches two lines at a time into an 8-line fetch buffer, and PA assembles
 packets from it or reads them from the loop buffer. A DMA write granted at the
 ITCM marks every fetch-buffer copy of its line, a copy whose data is still in
 F1 included, as stale for each hardware loop that is not live on a committed
-setup. A setup that leaves PA or commits later marks every line the DMA has
-written since its fetch as stale for its own loop. Only a new fetch into the
-entry clears the marks. PA reads them only for packets that it would capture,
-so a packet outside loop bodies can run the old words until its line is
-fetched again, and so can a loop that was already running when the write came.
+setup. A setup, or a move to LC, LS or LE, that leaves PA or commits later
+marks every line the DMA has written since its fetch as stale for its own
+loop. Only a new fetch into the entry clears the marks. PA reads them only for
+packets that it would capture, so a packet outside loop bodies can run the old
+words until its line is fetched again, and so can a loop that was already
+running when the write came.
 
 A packet that PA would capture (it lies in the body of a live loop and is not
 read from the loop buffer) and that starts in a line marked stale for that
@@ -205,18 +206,22 @@ leaves 3 EX1 cycles empty before that packet in the first pass, and the later
 passes run from the loop buffer with no bubble (``loop_setup_after_dma``,
 ``make test``).
 
-Two kinds of packet leave PA from a marked line all the same:
+Three kinds of packet leave PA from a marked line all the same:
 
-- a delay packet of a branch that has committed, because the commit rule
-  promised it to EX1
+- a delay packet of a branch packet, taken or not, because the commit rule
+  promises it to EX1
+- the packet after the third delay packet, because an interrupt take that
+  waits for the shadow needs it in EX1
 - a packet that has already been fetched again for a mark, because a DMA that
   keeps writing the line would otherwise hold fetch off for its whole burst
 
-Such a packet is not captured and releases the loop buffer. PA also fetches
-again at the next packet that it reads from the fetch buffer outside a branch
-shadow. That drops every marked copy, which the release alone does not do when
-a later pass would find the marked copy first. The branch commit rule does not
-look at marks.
+Such a packet is not captured. The capture pointer moves on as if it had
+been, so the loop-overflow count is not changed, and a later pass finds the
+slot empty and fetches the packet again. PA also fetches again at the next
+packet that is none of the three, from either buffer, and it does the same
+after a DMA write granted while the setup of a live loop is in flight.
+That drops every marked copy before a later pass can find it. The branch
+commit rule does not look at marks.
 
 Interrupt entry
 ---------------
