@@ -133,3 +133,28 @@ that covers it, or says that none exists yet.
      - low
      - The fetch buffer held the line twice, the kept copy with its data and the target copy still in fetch, and the third delay packet waited for the copy followed by its next line. A packet that lies inside one line now takes a copy whose data is present when no such copy has its data yet.
      - ``branch_after_hold`` (case vld_4_1), ``branch_redirect_timing``, ``branch_delay_lines``
+   * - 24
+     - Proposed change: a fetch-buffer line written by the DMA counts as absent for the branch commit rule until it is fetched again. Nothing asks for that fetch while the branch waits in EX1, and a DMA that writes the line back to back marks it again, so a branch whose delay packets lie in the line waits for ever.
+     - high
+     - The branch commit rule is unchanged. Delay packets run the words they read and are never captured from a written line.
+     - ``branch_delay_dma_line`` (outside loops and in a first pass, with single writes and a FIXED stream into the delay packets' line)
+   * - 25
+     - Proposed change: a packet captured from a written line is fetched again. A refetch decided in the cycle in which its branch commits delays the delay packets, so interrupt entry after the shadow takes 19 to 22 cycles against 16.
+     - high
+     - A delay packet is exempt from the refetch by its position after the branch packet, whether the branch has committed or not.
+     - ``irq_shadow_dma_line`` (interrupts around a branch shadow in a first pass while the DMA rewrites the delay packets' line)
+   * - 26
+     - Proposed change, as case 25: the packet after a branch shadow is fetched again from a written line, and interrupt entry waits for it, which also breaks the bound of 16 cycles.
+     - high
+     - The packet after the shadow is exempt and runs the words it read.
+     - ``irq_shadow_dma_line``
+   * - 27
+     - Proposed change, as case 25: the refetch releases the loop buffer and restarts capture, so the first pass runs past its 33rd distinct packet without the loop-overflow exception.
+     - medium
+     - An exempt packet is not captured and leaves its slot empty, so the slot count of the pass is kept. A DMA write into a live loop's lines still restarts capture and moves the exception a pass late, which remains a known issue.
+     - ``loop_overflow_dma`` (listed as a known issue)
+   * - 28
+     - Proposed change: the write marks of the fetch buffer are taken over by a loop setup. A loop armed by moves to LS, LE and LC never takes them over, so it replays the old words of a written line.
+     - low
+     - A move to LC, LS or LE takes the marks over for its loop, as a setup does.
+     - ``loop_mvc_dma_new``, ``loop_setup_after_dma`` (a block armed by moves)
