@@ -68,9 +68,12 @@ module tb_vdrain_checks
                                         vls_issue_i == (pop_i && head_vls_i))
     else $error("vector load-store issue without its queue entry");
 
+  // The queue fills at the earliest in the second cycle of the packet in V1,
+  // because a push into the last free entry and a pop in one cycle leave it
+  // one short of full.
   vq_full_cycles : assert property (@(posedge clk_i) disable iff (!rst_ni)
-                                    !(full_moves && full_count_q >= COUNT_W'(PACKET_MAX)))
-    else $error("vector queue full for more than %0d bank cycles", PACKET_MAX);
+                                    !(full_moves && full_count_q >= COUNT_W'(PACKET_MAX - 1)))
+    else $error("vector queue full for more than %0d bank cycles", PACKET_MAX - 1);
 
   // REACHED BOUNDS
   if (PACKET_COVER) begin : g_packet_cover
@@ -81,7 +84,7 @@ module tb_vdrain_checks
 
   if (FULL_COVER) begin : g_full_cover
     vq_full_cycles_reached : cover property (@(posedge clk_i) disable iff (!rst_ni)
-                                             full_moves && full_count_q == COUNT_W'(PACKET_MAX - 1));
+                                             full_moves && full_count_q == COUNT_W'(PACKET_MAX - 2));
   end
 
 endmodule
