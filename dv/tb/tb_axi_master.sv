@@ -37,6 +37,7 @@ module tb_axi_master
 
   // SETTINGS
   int unsigned gap_percent = 0;  // chance of an idle cycle before each valid and ready
+  strb_t       stream_strb = '1;  // write strobes of every streamed beat
   int unsigned errors = 0;
   logic write_lock = 1'b0;
   logic read_lock = 1'b0;
@@ -55,6 +56,7 @@ module tb_axi_master
     ar_valid_q = 1'b0;
     r_ready_q  = 1'b0;
     void'($value$plusargs("dma_gap=%d", gap_percent));
+    void'($value$plusargs("bg_strb=%h", stream_strb));
   end
 
   // A reset drops every valid at once, as AXI requires of a master.
@@ -467,7 +469,7 @@ module tb_axi_master
             continue;
           end
           for (int beat = 0; beat < StreamBeats && rst_ni; beat++) begin
-            w_q <= '{data: {$urandom, $urandom, $urandom, $urandom}, strb: '1,
+            w_q <= '{data: {$urandom, $urandom, $urandom, $urandom}, strb: stream_strb,
                      last: beat == StreamBeats - 1};
             w_valid_q <= 1'b1;
             do next_edge(CH_W, taken); while (!taken && rst_ni);

@@ -1,0 +1,28 @@
+from dv.model import isa
+from dv.tests.common import Case, const, emit, finish, nops, pattern, program
+
+LOADS = 0x2000 + 12
+PASSES = 100
+
+# The DMA streams a beat a cycle with strobes on bytes 0 and 12 only, so every
+# beat is a partial write of one or two banks and leaves a merge cycle behind.
+# The unaligned loads span banks that those beats reach in turn.
+STROBES = 0x1001
+
+
+def build(params):
+    prog = program(params)
+    vbytes = params['vlen'] // 8
+    prog.data(LOADS, pattern(vbytes, 5))
+    const(prog, 10, LOADS)
+
+    emit(prog, isa.loopi(0, 'body', 'body_end', PASSES))
+    nops(prog, 2)
+    prog.label('body')
+    for index in range(4):
+        emit(prog, isa.vld(1 + index, 10, 0))
+    prog.label('body_end')
+    emit(prog, isa.sync(0, m=True))
+    finish(prog)
+    return Case(prog, max_cycles=40000, traffic=(0x8000, 0x800),
+                plusargs=['+bg_beat_every=1', f'+bg_strb={STROBES:x}'])
