@@ -61,6 +61,11 @@ def run_task(config, task, work_dir, timeout):
         how = f"every cover reached within {depth} cycles"
     else:
         how = f"bounded to {depth} cycles"
+    if verdict == "FAIL" and mode == "cover":
+        how = f"a cover not reached within {depth} cycles"
+    elif verdict == "FAIL":
+        step = re.search(r"failed assertion .* step (\d+)", log)
+        how = f"counterexample at step {step.group(1)}" if step else "counterexample"
 
     model = folder / "model" / "design_prep.il"
     if verdict == "PASS":
