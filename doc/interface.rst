@@ -353,7 +353,7 @@ Where requests meet
    * - DMA and core to the same DTCM bytes
      - order free; each access is atomic per bank word
    * - DMA and core on one DTCM bank
-     - the scalar side beats the vector side, and core and DMA alternate; the DMA waits at most 4 cycles and a scalar access at most 3
+     - the scalar side beats the vector side, and core and DMA alternate; the DMA waits at most 4 cycles and a scalar access at most 3. A vector bank beat waits at most 3 cycles after the last cycle in which a scalar request asked for one of its banks, and has no bound while such requests go on
    * - scalar and vector accesses to overlapping bytes with no SYNC with ``m`` between them
      - order free (the reference model flags the program)
    * - two stores of one packet to overlapping bytes
