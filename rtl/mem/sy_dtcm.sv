@@ -30,7 +30,7 @@ module sy_dtcm
     input  logic [DTCM_BANK_W-1:0] v_wdata_i[DTCM_BANKS],
     input  logic [ BANK_BYTES-1:0] v_be_i   [DTCM_BANKS],
     input  logic [      SEQ_W-1:0] v_seq_i,
-    output logic                   v_gnt_o,                // every requested bank at once
+    output logic                   v_gnt_o,                // last requested bank of the beat
     output logic [DTCM_BANK_W-1:0] v_rdata_o[DTCM_BANKS],
 
     // DMA beats, one write and one read path, each held until granted
@@ -84,6 +84,8 @@ module sy_dtcm
   logic [ DTCM_BANKS-1:0] read_first_d;
   logic [ DTCM_BANKS-1:0] d_pick_read;
   logic [ DTCM_BANKS-1:0] v_ok;
+  logic [ DTCM_BANKS-1:0] v_done_q;  // banks of the current vector beat already granted
+  logic [ DTCM_BANKS-1:0] v_left;
   logic [ DTCM_BANKS-1:0] s_win;
   logic [ DTCM_BANKS-1:0] v_win;
   logic [ DTCM_BANKS-1:0] d_win;
@@ -166,9 +168,10 @@ module sy_dtcm
 
   // ARBITRATION
   // Scalar beats vector, core and DMA alternate on contention, and a bank in
-  // its merge cycle grants nobody. The vector packet takes all its banks or
-  // none. The two DMA paths first settle among themselves, so each bank sees
-  // one DMA requester, and they take turns when both want the bank.
+  // its merge cycle grants nobody. Each bank of a vector beat is granted on
+  // its own, and the beat is granted with its last bank. The two DMA paths
+  // first settle among themselves, so each bank sees one DMA requester, and
+  // they take turns when both want the bank.
   for (genvar b = 0; b < DTCM_BANKS; b++) begin : g_arb
     assign s_hit[b] = s_req_i.req && (s_bank == SEL_W'(b));
     assign d_hit[b] = d_path_hit[WR][b] || d_path_hit[RD][b];
@@ -176,7 +179,7 @@ module sy_dtcm
 
     assign v_ok[b] = !busy[b] && !s_hit[b] && !(d_hit[b] && dma_first_q[b]);
     assign s_win[b] = s_hit[b] && !busy[b] && !(d_hit[b] && dma_first_q[b]);
-    assign v_win[b] = v_req_i[b] && v_gnt;
+    assign v_win[b] = v_left[b] && v_ok[b];
     assign core_win[b] = s_win[b] || v_win[b];
     assign d_win[b] = d_hit[b] && !busy[b] && !core_win[b];
     assign d_path_win[WR][b] = d_win[b] && !d_pick_read[b];
@@ -194,15 +197,18 @@ module sy_dtcm
     assign read_first_d[b] = d_win[b] ? !d_pick_read[b] : read_first_q[b];
   end
 
-  assign v_gnt = (v_req_i != '0) && ((v_req_i & ~v_ok) == '0);
+  assign v_left = v_req_i & ~v_done_q;
+  assign v_gnt  = (v_req_i != '0) && ((v_left & ~v_win) == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dma_first_q  <= '0;
       read_first_q <= '0;
+      v_done_q     <= '0;
     end else begin
       dma_first_q  <= dma_first_d;
       read_first_q <= read_first_d;
+      v_done_q     <= v_gnt ? '0 : (v_done_q | v_win);
     end
   end
 
@@ -223,8 +229,6 @@ module sy_dtcm
     logic [DTCM_BANK_W-1:0] wdata;
     logic [ BANK_BYTES-1:0] be;
 
-    // The vector grant settles last, after every bank has been seen, so it
-    // chooses between the vector and the scalar or DMA access at the very end.
     always_comb begin
       req   = s_win[b] || v_win[b] || d_win[b];
       we    = 1'b1;
@@ -270,7 +274,32 @@ module sy_dtcm
     assign trc_mem_be_o[b]   = be;
     assign trc_mem_seq_o[b]  = s_win[b] ? s_req_i.seq : v_seq_i;
 
-    assign v_rdata_o[b]      = bank_rdata[b];
+  end
+
+  // VECTOR READ RETURN
+  // Banks of one beat may be read over several cycles. Those read early wait
+  // in the beat register, and the last ones pass straight through, so the
+  // load-store unit sees the whole beat in the cycle after its grant.
+  logic [DTCM_BANKS-1:0] v_rd_q;  // banks whose vector read data arrives this cycle
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      v_rd_q <= '0;
+    end else begin
+      v_rd_q <= v_win & ~v_we_i;
+    end
+  end
+
+  for (genvar b = 0; b < DTCM_BANKS; b++) begin : g_vector_read
+    logic [DTCM_BANK_W-1:0] held_q;
+
+    always_ff @(posedge clk_i) begin
+      if (v_rd_q[b]) begin
+        held_q <= bank_rdata[b];
+      end
+    end
+
+    assign v_rdata_o[b] = v_rd_q[b] ? bank_rdata[b] : held_q;
   end
 
   // SCALAR READ RETURN
@@ -353,7 +382,7 @@ module sy_dtcm
   assign dma_rdata_o = rd_beat;
 
   assign idle_o = (busy == '0) && !s_rd_q && rd_lane_q == '0 && !rvalid_q &&
-      d_done_q[WR] == '0 && d_done_q[RD] == '0;
+      d_done_q[WR] == '0 && d_done_q[RD] == '0 && v_done_q == '0 && v_rd_q == '0;
 
   // ASSERTIONS
   // The assertions disable on rst_ni, which Verilator reads as a synchronous use
