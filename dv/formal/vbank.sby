@@ -2,10 +2,14 @@
 banks4_any
 banks2_any
 banks4_dma
+cover_banks4
 
 [options]
-mode prove
-depth 12
+~cover_banks4: mode prove
+~cover_banks4: depth 12
+cover_banks4: mode cover
+cover_banks4: depth 12
+vcd_sim on
 
 [engines]
 smtbmc bitwuzla
@@ -14,6 +18,7 @@ smtbmc bitwuzla
 banks4_any: read_slang --no-synthesis-define -D FORMAL --single-unit -G DTCM_BANKS=4 -G DTCM_BANK_W=64 macros.svh sy_pkg.sv sy_ram_sp.sv sy_tcm_bank.sv sy_dtcm.sv tb_vbank_checks.sv vbank_env.sv --top sy_vbank_env
 banks2_any: read_slang --no-synthesis-define -D FORMAL --single-unit -G DTCM_BANKS=2 -G DTCM_BANK_W=128 macros.svh sy_pkg.sv sy_ram_sp.sv sy_tcm_bank.sv sy_dtcm.sv tb_vbank_checks.sv vbank_env.sv --top sy_vbank_env
 banks4_dma: read_slang --no-synthesis-define -D FORMAL --single-unit -G DTCM_BANKS=4 -G DTCM_BANK_W=64 -G NO_SCALAR=1 macros.svh sy_pkg.sv sy_ram_sp.sv sy_tcm_bank.sv sy_dtcm.sv tb_vbank_checks.sv vbank_env.sv --top sy_vbank_env
+cover_banks4: read_slang --no-synthesis-define -D FORMAL --single-unit -G DTCM_BANKS=4 -G DTCM_BANK_W=64 macros.svh sy_pkg.sv sy_ram_sp.sv sy_tcm_bank.sv sy_dtcm.sv tb_vbank_checks.sv vbank_env.sv --top sy_vbank_env
 prep -top sy_vbank_env
 
 [files]

@@ -16,6 +16,7 @@ drain: mode bmc
 drain: depth 24
 drain_cover: mode cover
 drain_cover: depth 24
+vcd_sim on
 
 [engines]
 smtbmc bitwuzla
