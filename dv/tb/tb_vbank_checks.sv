@@ -40,30 +40,9 @@ module tb_vbank_checks
   end
 
   // BOUND
-`ifdef FORMAL
-  vbank_wait : assert property (@(posedge clk_i) disable iff (!rst_ni)
-                                !(vector_waits && !scalar_on_beat && wait_q >= WAIT_W'(WAIT_MAX)));
-`else
-  // The arbiter misses this bound under partial DMA writes, and tests that
-  // passed before the check reach it. A miss therefore fails only a run given
-  // +vbank_strict, and every other run reports the count of cycles past it.
-  bit          strict = $test$plusargs("vbank_strict");
-  int unsigned misses = 0;
-
   vbank_wait : assert property (@(posedge clk_i) disable iff (!rst_ni)
                                 !(vector_waits && !scalar_on_beat && wait_q >= WAIT_W'(WAIT_MAX)))
-    else begin
-      misses++;
-      if (strict) $error("DTCM vector beat waited more than %0d cycles clear of scalar requests",
-                         WAIT_MAX);
-    end
-
-  final begin
-    if (misses != 0) begin
-      $display("tb_vbank_checks: vector beat past its %0d-cycle bound in %0d cycles", WAIT_MAX, misses);
-    end
-  end
-`endif
+    else $error("DTCM vector beat waited more than %0d cycles clear of scalar requests", WAIT_MAX);
 
   // REACHED BOUND
   if (WAIT_COVER) begin : g_cover

@@ -25,4 +25,4 @@ def build(params):
     emit(prog, isa.sync(0, m=True))
     finish(prog)
     return Case(prog, max_cycles=40000, traffic=(0x8000, 0x800),
-                plusargs=['+bg_beat_every=1', f'+bg_strb={STROBES:x}', '+vbank_strict'])
+                plusargs=['+bg_beat_every=1', f'+bg_strb={STROBES:x}'])
