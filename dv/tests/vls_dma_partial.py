@@ -24,5 +24,5 @@ def build(params):
     prog.label('body_end')
     emit(prog, isa.sync(0, m=True))
     finish(prog)
-    return Case(prog, max_cycles=40000, traffic=(0x8000, 0x800),
+    return Case(prog, traffic=(0x8000, 0x800),
                 plusargs=['+bg_beat_every=1', f'+bg_strb={STROBES:x}'])
