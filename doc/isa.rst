@@ -496,7 +496,8 @@ ahead of it. Slot 0 runs first, except that a load in slot 1 goes ahead of a
 store in slot 0, and a second strided op in the packet pays its own address
 cycle. A strided store that writes only part of a bank word keeps that bank
 busy one more cycle for the merge, so it takes one cycle more each time the
-next row it needs is in that bank.
+next row it needs is in that bank, unless that bank was written while the
+access still waited for another of its banks.
 
 ``.new`` operands
 -----------------

@@ -581,24 +581,34 @@ module tb
     end
   endfunction
 
-  // Slots run one after the other, a load ahead of a store.
+  // Slots run one after the other, a load ahead of a store. Each bank of a
+  // serve is granted as soon as it is free, and the serve ends with its last
+  // bank, so a bank written early in a serve can finish its merge before the
+  // next serve.
   function automatic int unsigned packet_cycles();
     serve_t serves[$];
     int unsigned first;
     int unsigned cycles;
+    int unsigned done;
+    int unsigned grant;
+    int unsigned free_at[DTCM_BANKS];
     bit covered;
-    logic [DTCM_BANKS-1:0] merging;
     first = (op[1].live && op[1].op.major inside {MJ_VLD, MJ_VLDS} && op[0].live &&
              op[0].op.major inside {MJ_VST, MJ_VSTS, MJ_VSTM}) ? 1 : 0;
     covered = op[first].live && !(op[first].op.major inside {MJ_VLDS, MJ_VSTS});
     add_serves(op[first], smask[first], 1'b0, serves);
     add_serves(op[1-first], smask[1-first], covered, serves);
     cycles  = 0;
-    merging = '0;
+    free_at = '{default: 0};
     foreach (serves[n]) begin
-      if ((merging & serves[n].banks) != '0) cycles++;
-      cycles++;
-      merging = serves[n].partial;
+      done = cycles;
+      for (int b = 0; b < DTCM_BANKS; b++) begin
+        if (!serves[n].banks[b]) continue;
+        grant = (free_at[b] > cycles) ? free_at[b] : cycles;
+        if (grant > done) done = grant;
+        free_at[b] = grant + (serves[n].partial[b] ? 2 : 1);
+      end
+      cycles = done + 1;
     end
     return (cycles == 0) ? 1 : cycles;
   endfunction
