@@ -106,12 +106,14 @@ The vector side never waits for operands, so the queue head issues in the
 first cycle in which V1 is free or takes its last bank beat. A packet spends
 at most ``2 * VLEN/8 + 2`` cycles in V1 outside bank waits (34 in the small
 build, 258 in the large): one beat for each contiguous op, and one selection
-cycle and at most one beat per byte for each strided op. Each beat waits at
-most 3 cycles once the scalar side leaves its banks alone. A held EX1 sends
-no new scalar access, and the one already in EX2 is granted within 4 cycles,
-so a full queue must hold EX1 for at most ``8 * VLEN/8 + 6`` cycles (134 in
-the small build, 1030 in the large). Contiguous packets take two beats at
-most, which bounds that hold at 12 cycles.
+cycle and at most one beat per byte for each strided op. The DTCM grants each
+bank of a beat on its own and returns the load data of the whole beat in the
+cycle after its last bank, so each beat waits at most 3 cycles once the
+scalar side leaves its banks alone. A held EX1 sends no new scalar access,
+and the one already in EX2 is granted within 4 cycles, so a full queue must
+hold EX1 for at most ``8 * VLEN/8 + 6`` cycles (134 in the small build, 1030
+in the large). Contiguous packets take two beats at most, which bounds that
+hold at 12 cycles.
 
 Interfaces between units
 ------------------------

@@ -92,8 +92,9 @@ Formal proofs
 ``make formal`` proves three properties with SymbiYosys at small sizes: the
 vector queue passes every entry once and in order, the DTCM arbiter grants
 the DMA and the scalar side within their bounds, and the ITCM grants the DMA
-and the fetch within theirs. Every proof closes by
-k-induction, so none is bounded. The proof forms are single-expression
+and the fetch within theirs. Every proof of these closes by
+k-induction, so none is bounded. It also proves the bounds on the vector
+side's wait, partly by bounded runs (Vector side waits, below). The proof forms are single-expression
 assertions in the RTL itself, so the same checks run in every simulation.
 The ITCM bounds are the exception. They are held in a testbench checker,
 ``tb_itcm_checks``, which the prover instantiates beside ``sy_fetch_itcm``
@@ -149,14 +150,48 @@ free, apart from the interface rules listed below.
      - as above
      - full DMA load
      - cover, 10 cycles
+   * - ``vbank`` ``banks4_any``, ``banks2_any``
+     - ``sy_dtcm`` with its banks, 4 banks of 64 bits or 2 banks of 128 bits, 128 bytes
+     - any load
+     - induction, k = 12
+   * - ``vbank`` ``banks4_dma``
+     - 4 banks of 64 bits
+     - no scalar request
+     - induction, k = 12
+   * - ``vbank`` ``cover_banks4``
+     - 4 banks of 64 bits
+     - any load
+     - cover, 12 cycles
+   * - ``vdrain`` ``vissue``
+     - ``sy_vissue`` with ``VLEN`` 64
+     - queue head and load-store ready free
+     - induction, k = 2
+   * - ``vdrain`` ``vlsu``
+     - ``sy_vlsu`` with ``VLEN`` 64, 8 banks of 32 bits, 256 bytes
+     - issue rule, grant free
+     - bounded, 22 cycles
+   * - ``vdrain`` ``vlsu_cover``
+     - as above
+     - as above
+     - cover, 22 cycles
+   * - ``vdrain`` ``drain``
+     - ``sy_vq`` with ``VQ_DEPTH`` 1 feeding ``sy_vlsu`` as above
+     - issue rule, grant free
+     - bounded, 24 cycles
+   * - ``vdrain`` ``drain_cover``
+     - as above
+     - as above
+     - cover, 24 cycles
 
-A task passes only on a full proof, or for the cover task when every cover
-statement is reached. A failed, undecided, crashed or timed-out task (30
+A task passes only on a full proof, on a bounded run to its depth without a
+counterexample, or for a cover task when every cover statement is reached. A failed, undecided, crashed or timed-out task (30
 minutes, or 2 minutes for the ITCM tasks) fails the target, and so does a
 prepared model that holds a constant x, which is how an undriven input would
-reach the prover. The eighteen tasks run four at a time, or ``FORMAL_JOBS`` at
-a time. They took 142 s of wall time three at a time on a shared machine
-(``make formal FORMAL_JOBS=3``), of which each ITCM task took 2 to 5 s.
+reach the prover. The 27 tasks run four at a time, or ``FORMAL_JOBS`` at a
+time. They took 1319 s of wall time three at a time on a shared machine with
+a load average near 80 (``make formal FORMAL_JOBS=3``), of which the
+``vdrain`` tasks took 25 to 1008 s each and every other task at most 253 s.
+The eighteen tasks before the vector side's took 142 s on a quieter machine.
 Each proof was also run once by hand on a copy of the RTL with a planted
 fault, an arbiter that never gives the DMA its turn and a queue head that
 never selects slot 2, and neither proof passed. No planted fault was run
@@ -214,9 +249,9 @@ requester asks and is not granted.
 Under full core load the scalar side requests in every cycle and the vector
 packet requests every bank in every cycle. The write enables and byte masks
 stay free, so partial writes and their merge cycles occur on both. Because the
-scalar request always blocks one bank, the vector side is never granted under
-that load, so the any-load tasks prove the same bounds with every request
-free, which includes the vector grants. The environment assumes the interface
+scalar request always blocks one bank, the vector beat never completes under
+that load, although its other banks are granted, so the any-load tasks prove
+the same bounds with every request free, which includes complete beats. The environment assumes the interface
 rules, and each of them is also an assertion of ``sy_dtcm`` in simulation:
 
 - A scalar access is a naturally aligned word or part of one inside the DTCM
@@ -225,8 +260,8 @@ rules, and each of them is also an assertion of ``sy_dtcm`` in simulation:
   and is held unchanged until granted (``dma_write_held``, ``dma_read_held``).
 
 The cover task reaches a wait of 3 cycles for the scalar request and for the
-DMA on every bank, so neither bound can be lowered. We have not proved any
-bound on the vector side's wait.
+DMA on every bank, so neither bound can be lowered. The vector side's bound
+is checked apart, under Vector side waits.
 
 ITCM grant bounds
 ~~~~~~~~~~~~~~~~~
@@ -267,6 +302,83 @@ full DMA load a beat is offered in every cycle.
 The cover tasks reach a DMA wait of 2 cycles under full fetch load and under
 full DMA load, and a fetch wait of 3 cycles under full DMA load, so neither
 bound can be lowered. Under full fetch load only the DMA wait is covered.
+
+Vector side waits
+~~~~~~~~~~~~~~~~~
+
+The vector side waits at three points: a bank beat of the load-store unit
+waits for the DTCM, a packet waits in V1 for its beats, and the queue head
+waits for V1. We bound each at the signals between the units, in two
+testbench checkers that every simulation binds and the prover instantiates
+beside the units: ``tb_vbank_checks`` at the vector ports of ``sy_dtcm`` and
+``tb_vdrain_checks`` at the queue, issue and bank signals in ``sy_dsp``. Each
+bound is a counter of the kind used for the ITCM, so the prover and the
+simulator run the same assertion.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Wait
+     - Bound
+     - Assertion
+   * - vector bank beat, counted from the last cycle in which a scalar request asked for one of its banks
+     - 3 cycles
+     - ``vbank_wait``
+   * - load-store packet in V1, cycles not spent waiting for a grant
+     - ``2 * VLEN/8 + 1`` while held, and ready in the next such cycle
+     - ``vls_packet_cycles``
+   * - queue head
+     - popped exactly in the cycles in which the load-store unit is ready
+     - ``vq_head_issues``, ``vls_issue_with_pop``
+   * - full queue, cycles not spent waiting for a grant
+     - ``2 * VLEN/8 + 1``
+     - ``vq_full_cycles``
+
+The packet bound is one bank beat for each contiguous op, and one selection
+cycle and at most one beat per byte for each strided op, whose bytes can
+all sit in different rows of one bank. No vector unit interlocks on its
+operands, so the head waits for nothing else, and a full queue frees its
+head in the cycle in which the packet in V1 takes its last beat. The queue
+can only fill in the second cycle of that packet or later, because a push
+into its last free entry in the cycle of a pop leaves it one short of full.
+
+The ``vbank`` tasks run the real ``sy_dtcm`` at the sizes of the DTCM proof.
+The environment assumes the interface rules of that proof and one more, which
+``vbank_held`` asserts in simulation: a vector beat keeps its set of banks
+until it is granted. Rows, data and byte enables stay free, so partial writes
+and their merge cycles occur on every requester. The any-load tasks leave
+the scalar request free, and ``banks4_dma`` holds it off so that only the
+DMA contends.
+
+The arbiter grants each bank of a vector beat on its own, by the rules that
+hold for a scalar access on that bank, and the beat is granted with its last
+bank. Each bank therefore gives the DMA at most one turn and two merge cycles
+before the beat takes it. The cover task reaches a wait of 3 cycles, so the
+bound cannot be lowered. When the beat was granted all its banks in one cycle
+or none, these tasks failed. A DMA word could take a bank of a blocked beat
+even where the core held the turn, and the merge cycles of partial DMA writes
+on the banks of the beat in turn kept it waiting as long as the DMA streamed.
+The top-level test ``vls_dma_partial`` repeats that case through the AXI
+slave, with a stream of one partial beat per cycle against a loop of
+unaligned vector loads, which then ran until the watchdog ended it. It now
+passes on the small, large and mid-span builds (``make test``).
+
+The ``vdrain`` tasks use 64-bit vectors, the narrowest that ``sy_vissue``
+elaborates, and 256 bytes of DTCM, so that the 8 bytes of a strided op can
+fall in 8 rows of one bank. The grant is free in every cycle, so the counts
+cover any bank contention. The environments assume only that the load-store
+slots of an entry hold load-store ops, as decode places them, and ``vlsu``
+also that a packet is issued only while the unit is ready. ``vissue``
+proves the issue rule on the real ``sy_vissue``. The ``vlsu`` and ``drain``
+tasks join ``sy_vlsu`` to the queue through that rule rather than through
+``sy_vissue``, whose vector register file and datapath the prover cannot
+prune and which took over a minute a step. A queue of one entry is full
+whenever it holds a packet, and the argument does not depend on the depth.
+The bounds of ``vlsu`` and ``drain`` are bounded runs. They check every
+packet issued early enough to reach its bound within the depth, and they say
+nothing of a later packet that starts from a state not reached by then. The cover tasks
+reach both bounds, a packet held and a queue full for ``2 * VLEN/8 + 1``
+cycles each, with two strided ops over one bank, so neither can be lowered.
 
 Running
 -------
