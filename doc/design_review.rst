@@ -158,3 +158,8 @@ that covers it, or says that none exists yet.
      - low
      - A move to LC, LS or LE takes the marks over for its loop, as a setup does.
      - ``loop_mvc_dma_new``, ``loop_setup_after_dma`` (a block armed by moves)
+   * - 29
+     - Found by the proof of the vector bank bound and then proposed as a change: a vector bank beat was granted all its banks or none. DMA words of one partial-strobe beat a cycle take a bank of the blocked beat and leave a merge cycle there, so some bank of the beat is always busy and a vector load waits for as long as the stream runs. The review of the per-bank grant found no fault in the ten cases it worked.
+     - high
+     - Each bank of a vector beat is granted on its own under the rules of that bank, and the beat completes with its last bank. A beat waits at most 3 cycles after the last cycle in which a scalar request asked for one of its banks.
+     - ``vls_dma_partial`` (unaligned vector loads against a stream of one partial beat a cycle), the vbank tasks of ``make formal``, and the bank-bound checker in every simulation
