@@ -8,16 +8,14 @@ slow corner (WC) and at the fast corner (BC: FF, 0.77 V, 25 C). The fakeram
 macros have a single library, so the same macro timing is used at both
 corners.
 
-The synthesis figures were measured on the RTL of commit ``ce7065b`` by
-``make synth``, with the flow of the same commit. The layout figures were
-measured on the RTL of ``ce7065b`` as well, with the flow that the Layout
-section names. The small build whole was proved equal to its RTL, and its
-synthesized netlist simulated, on ``ce7065b``. The large blocks were last
-proved on the RTL of ``d20d0db``. Each figure names its make target and
-commit. The RTL merged after ``ce7065b`` (the side buffer, the loop buffer,
-the delay-packet check, the PC wrap and the dispatch reset) has not been laid
-out, proved or simulated as a netlist, except ``sy_fetch_pa`` and the
-front-end synthesis runs given below.
+The synthesis figures were measured on the RTL of commit ``fa06861`` by
+``make synth``, with the flow of the same commit. After ``ce7065b`` the RTL
+changed in the front end and dispatch only (the side buffer, the loop buffer,
+the retimed delay-packet check, the PC wrap and the dispatch reset). The small
+build whole and the blocks with changed RTL were laid out and proved equal on
+``fa06861``. Every other block has the same RTL on both commits, and its
+layout figures are those of ``ce7065b``. Its last proof is older still, as
+the Equivalence section gives. Each figure names its make target and commit.
 
 Constraints
 -----------
@@ -66,8 +64,9 @@ Synthesis
 large build unit by unit, each unit as top with the large parameters that it
 declares. The reports of each run are written to
 ``build/synth/<build>/<unit>/`` and the summary to ``build/synth/summary.txt``.
-The figures below are from one call of ``make synth`` on the RTL of commit
-``ce7065b``, with the flow of the same commit. All 19 runs completed.
+The figures below are from one call of ``make synth SYNTH_THREADS=3`` on the
+RTL of commit ``fa06861``, with the flow of the same commit. All 19 runs
+completed.
 
 Two slacks are given for every run:
 
@@ -77,7 +76,7 @@ Two slacks are given for every run:
   and port buffers. Synthesis trades all time beyond it for area, so a met run
   shows a few ps here.
 
-.. list-table:: Whole builds, ``make synth`` on ``ce7065b`` (runs of ``build/synth/small/sy_dsp`` and ``build/synth/large/sy_dsp``)
+.. list-table:: Whole builds, ``make synth`` on ``fa06861`` (runs of ``build/synth/small/sy_dsp`` and ``build/synth/large/sy_dsp``)
    :header-rows: 1
 
    * - Build
@@ -90,42 +89,45 @@ Two slacks are given for every run:
      - CPU time
      - Peak memory
    * - small
-     - 163,095
-     - 24,403
+     - 163,416
+     - 24,347
      - 16
-     - 60,565
-     - -382.9
-     - 32.0
-     - 1 min 44 s
+     - 60,621
+     - -429.0
+     - 4.6
+     - 2 min 4 s
      - 1.1 GB
    * - large
-     - 1,190,367
-     - 96,203
+     - 1,193,591
+     - 96,176
      - 80
-     - 262,438
-     - -717.7
-     - 54.7
-     - 8 min 54 s
-     - 3.7 GB
+     - 262,892
+     - -385.7
+     - 76.4
+     - 11 min 1 s
+     - 4.6 GB
 
-Both whole builds meet by the layout estimate, the small build with 32.0 ps
-and the large build with 54.7 ps. The worst estimate path of the small build
-runs from the scalar write winner ``u_scalar_rf.win_q[77]`` to the fetch line
-register ``u_fetch.fetch_line_q[2]``, and that of the large build from
-``u_scalar_rf.win_q[54]`` to the scalar write data ``u_scalar_rf.data_q[191]``.
-On ``d20d0db`` the large build missed the estimate by 13.6 ps.
+Both whole builds meet by the layout estimate, the small build with 4.6 ps
+and the large build with 76.4 ps. The worst estimate path of the small build
+runs from the scalar write winner ``u_scalar_rf.win_q[54]`` to the scalar
+write data ``u_scalar_rf.data_q[127]``, and that of the large build from
+``u_scalar_rf.win_q[203]`` to the fetch line register
+``u_fetch.fetch_line_q[1]``. On ``ce7065b`` the two estimates were 32.0 and
+54.7 ps.
 
-By the ideal clock both whole builds miss. In the large build the worst path
-starts at the loop slot register ``u_fetch.u_pa.u_loop.slot_q[2]`` and ends
-at the address pins of the ITCM macros (-717.7 ps). In the small build it
-starts at the fetch buffer head pointer ``u_fetch.fb_head_q[1]`` and ends at
-the DMA slave write address ``u_dma_slave.wr_ax_q[13]`` (-382.9 ps). The
-failing stages are read under Failing paths below.
+By the ideal clock both whole builds miss. In the small build the worst path
+starts at the fetch buffer head pointer ``u_fetch.fb_head_q[2]`` and ends at
+the loop state ``u_fetch.u_pa.u_loop.saved_q[165]`` (-429.0 ps). In the large
+build it starts at the dispatch packet register ``u_dispatch.ex_pkt_q[472]``
+and ends at ``u_fetch.u_pa.u_loop.saved_q[144]`` (-385.7 ps). The failing
+endpoints are read under Failing paths below.
 
-The 19 runs took 20 minutes of CPU in all, 9 of them for the large build
-whole. Wall times were not recorded for this note.
+The large whole build peaked at 4.6 GB, above the 3.7 GB of ``ce7065b``. The
+19 runs took 23 minutes of CPU in all, 11 of them for the large build
+whole, and 77 minutes of wall time with three threads a run, on a machine
+whose load average stood between 50 and 95 on its eight cores.
 
-.. list-table:: Large build unit by unit, ``make synth`` on ``ce7065b``
+.. list-table:: Large build unit by unit, ``make synth`` on ``fa06861``
    :header-rows: 1
 
    * - Unit
@@ -136,18 +138,18 @@ whole. Wall times were not recorded for this note.
      - Cells
      - Macros
    * - ``sy_fetch``
-     - ``commit_i[135]``
-     - ``u_pa.u_loop.middle_q[116]``
-     - -219.4
-     - -225.9
-     - 60,467
+     - ``fb_head_q[0]``
+     - ``u_pa.u_loop.loop_q[53]``
+     - -49.5
+     - 46.9
+     - 61,654
      - 16
    * - ``sy_dispatch``
-     - ``pkt_i[311]``
-     - ``ex_pkt_q[1205]``
-     - -32.4
-     - 31.3
-     - 14,691
+     - ``pkt_i[417]``
+     - ``ex_pkt_q[1206]``
+     - -57.6
+     - 1.7
+     - 14,766
      - 0
    * - ``sy_scalar_rf``
      - ``rd_sel_i[1]``
@@ -206,11 +208,11 @@ whole. Wall times were not recorded for this note.
      - 24,020
      - 0
    * - ``sy_vissue``
-     - ``u_vmac.v1_x0_q[880]``
-     - ``u_vmac.v2_high0_q[1298]``
-     - -126.5
-     - 42.1
-     - 556,953
+     - ``u_vmac.v1_x0_q[592]``
+     - ``u_vmac.v2_low0_q[873]``
+     - -202.9
+     - 2.1
+     - 567,206
      - 0
    * - ``sy_valu``
      - ``ctrl_i[22]``
@@ -241,11 +243,11 @@ whole. Wall times were not recorded for this note.
      - 490,949
      - 0
    * - ``sy_dtcm``
-     - ``dma_rd_req_i[11]``
-     - ``trc_mem_addr_o[112]``
-     - 28.1
-     - 30.2
-     - 18,988
+     - ``dma_rd_req_i[2]``
+     - ``g_bank[7].u_bank.u_ram.g_macros.g_rows.row_q[0]``
+     - -282.4
+     - 35.1
+     - 19,266
      - 64
    * - ``sy_dma_slave``
      - ``itcm_gnt_i``
@@ -255,42 +257,42 @@ whole. Wall times were not recorded for this note.
      - 5,882
      - 0
 
-Every unit meets by the layout estimate except ``sy_fetch``. ``sy_dispatch``,
-``sy_vissue`` and ``sy_vlsu`` miss by the ideal clock only, and the other
-thirteen units meet both figures.
+Every unit meets by the layout estimate. ``sy_fetch``, ``sy_dispatch``,
+``sy_vissue``, ``sy_vlsu`` and ``sy_dtcm`` miss by the ideal clock only, and
+the other twelve units meet both figures.
 
-The front end was changed after ``ce7065b``: the delay-packet check of packet
-assembly was retimed and now asks only for the lines that the delay packets
-occupy, and the side buffer and the loop buffer were changed. Its blocks were
-synthesized again by their own run targets, with the results below. The
-whole builds and the other units were not synthesized again.
+The RTL of eleven units is the same on ``ce7065b`` and ``fa06861``, and
+their figures are unchanged. ``sy_vissue`` and ``sy_dtcm`` differ with the
+same RTL because the SDC changed in between: their trace outputs are no
+longer timed, and the port delays count from a register's clock pin (see
+Constraints). ``sy_dtcm`` now misses by the ideal clock on paths from the
+DMA read request to the row registers of the bank wrappers, through one gate
+that drives 77 pins with a 492 ps slew, and meets the estimate with 35.1 ps.
+The front-end changes after ``ce7065b`` took the large ``sy_fetch`` from
+-219.4 ps by the ideal clock and -225.9 ps by the estimate to -49.5 and
+46.9 ps, and ``sy_dispatch`` from -32.4 and 31.3 ps to -57.6 and 1.7 ps.
 
-.. list-table:: Front-end runs after ``ce7065b``
+The blocks that ``make pnr`` lays out at reduced sizes were synthesized by
+their own run targets on ``fa06861``, with the results below.
+
+.. list-table:: Reduced front-end blocks, ``make build/synth/<build>/<unit>/run.ok`` on ``fa06861``
    :header-rows: 1
 
    * - Run
-     - RTL
      - Worst path
      - Slack (ps)
      - Estimate (ps)
      - Cells
-   * - ``make build/synth/large/sy_fetch/run.ok``
-     - ``a2cb643``
-     - ``commit_i[188]`` to ``u_pa.u_loop.saved_q[17]``
-     - -179.2
-     - 29.1
-     - 64,021
-   * - ``make build/synth/large-i4/sy_fetch_pa/run.ok``
-     - ``7981407``
-     - ``fb_tag_i`` to ``dly_ok_o`` (estimate)
+   * - large-i4 ``sy_fetch_pa``
+     - ``fb_tag_i[88]`` to ``u_loop.loop_q[52]``
      - -88.9
      - 35.1
-     - not recorded
-
-Both meet the layout estimate. The ideal-clock miss of ``sy_fetch`` comes from
-nets of 64 and 62 loads, which the estimate buffers, and that of
-``sy_fetch_pa`` from logic depth between the fetch-buffer tags and the loop
-setup pre-decode.
+     - 31,333
+   * - large-i4 ``sy_fetch``
+     - ``fb_head_q[2]`` to ``u_pa.u_loop.loop_q[54]``
+     - -165.4
+     - 52.6
+     - 38,412
 
 The large ITCM takes sixteen ``fakeram_256x128`` and the large DTCM 64 of them
 (16 banks of 1,024 rows by 128 bits).
@@ -801,14 +803,14 @@ preset pin from ``rst_ni``, a tie cell or the synchronizer, through buffers
 and inverters alone. The second step keeps the guard, so the clock and reset
 trees that the layout builds are covered by the proof.
 
-The small build whole was proved on the RTL of ``ce7065b`` with the flow of
-``89a4342``, by ``make build/equiv/small/sy_dsp/equiv.ok``. Its layout was run
-by ``make build/pnr/small/sy_dsp/flow.ok`` with the layout flow of the same
-commit. Its second step ran an hour before the first, as
-``make build/equiv/small/sy_dsp/route/pass`` with the same recipe at commit
-``6473eb3``, and was not run again.
+The small build whole was proved on the RTL of ``fa06861`` with the flow of
+the same commit. The first step ran as
+``make build/equiv/small/sy_dsp/synth/pass EQUIV_THREADS=3`` beside the
+layout, and the second as ``make build/equiv/small/sy_dsp/route/pass
+EQUIV_THREADS=2`` on the layout of ``make build/pnr/small/sy_dsp/flow.ok``.
+The routed cells are counted as the layout counts them.
 
-.. list-table:: Small build whole, ``make build/equiv/small/sy_dsp/equiv.ok`` on ``ce7065b``
+.. list-table:: Small build whole, ``make build/equiv/small/sy_dsp/equiv.ok`` on ``fa06861``
    :header-rows: 1
 
    * - Step
@@ -819,27 +821,32 @@ commit. Its second step ran an hour before the first, as
      - Wall time (s)
      - CPU time (s)
    * - synthesis against RTL
-     - 163,095
+     - 163,416
      - 1,890
      - equivalent (exit 0)
-     - 4
-     - 679
-     - 527
+     - 3
+     - 2,511
+     - 625
    * - layout against synthesis
-     - 186,822
-     - 61,300
+     - 181,477
+     - 61,056
      - equivalent (exit 0)
      - 2
-     - 260
-     - 86
+     - 82
+     - 31
 
-The clock and clear check of the same call found 24,419 clock pins on
-``clk_i``, 5,300 clear and preset pins on the synchronizer, 2 on ``rst_ni``
-and 5,302 tied off, and no other driver. Run by hand on the routed netlist it
-found the same counts through the clock tree. A copy of the synthesized
-netlist in which one clear pin was moved to the output of a logic gate failed
-the check. The load average of the machine stood near 60 on its eight cores
-during both steps.
+The first step took 2,511 s of its 3,600 s budget, against 679 s on
+``ce7065b``, while the load average of the machine stood between 70 and 95 on
+its eight cores. Its CPU time grew from 527 to 625 s. The budget will need
+raising (``EQUIV_WALL``) if the machine stays that loaded.
+
+The clock and clear check of the same call found 24,363 clock pins on
+``clk_i``, 5,234 clear and preset pins on the synchronizer, 2 on ``rst_ni``
+and 5,236 tied off, and no other driver. On ``ce7065b`` it was also run by
+hand on the routed netlist, where it found the same counts through the clock
+tree, and on a copy of the synthesized netlist in which one clear pin was
+moved to the output of a logic gate, which failed the check. Neither was
+repeated on ``fa06861``.
 
 Before the split, the first step alone with the guard on ran for 64 minutes
 with one thread and ended without an answer (exit 2), after the checker had
@@ -950,194 +957,243 @@ Failing paths
 Every failing path below is left to the RTL. The clock was not relaxed and no
 exception was added for any of them.
 
-The failing endpoints of each run of ``make synth`` on ``ce7065b`` are read
-from its ``endpoints.rpt`` and grouped by the pipeline stage whose logic ends
-at them. F0 holds the fetch line registers and the ITCM request, with the macro
-pins. EX1 holds every register loaded at commit (vector queue, scalar and
-predicate writes, branch, load-store and control registers). DMA is not a
-pipeline stage and holds the DMA slave and the ITCM write merge. For each
-failing stage the table gives its worst endpoint, the start of that path, the
-slack by the ideal clock and the number of failing endpoints in the stage.
+The failing endpoints of each run of ``make synth`` on ``fa06861`` are read
+from its ``endpoints.rpt`` and grouped by the instance that holds the
+endpoint: the top-level unit, or for fetch and vector issue the submodule
+below it. For each group the table gives its worst endpoint, the start of
+that path, the slack by the ideal clock and the number of failing endpoints
+in the group. On ``ce7065b`` the same endpoints were grouped by pipeline
+stage, so the counts of the two commits compare only in total.
 
-.. list-table:: Failing stages by the ideal clock, ``make synth`` on ``ce7065b``
+.. list-table:: Failing endpoints by the ideal clock, ``make synth`` on ``fa06861``
    :header-rows: 1
 
    * - Run
-     - Stage
+     - Group
      - Worst endpoint
      - Start
      - Slack (ps)
      - Failing endpoints
    * - small ``sy_dsp``
-     - DMA
-     - ``u_dma_slave.wr_ax_q[13]``
-     - ``u_fetch.fb_head_q[1]``
-     - -382.9
-     - 228
+     - ``u_fetch.u_pa``
+     - ``u_fetch.u_pa.u_loop.saved_q[165]``
+     - ``u_fetch.fb_head_q[2]``
+     - -429.0
+     - 1,546
    * - small ``sy_dsp``
-     - F0
-     - ``u_fetch.fetch_line_q[10]``
-     - ``u_scalar_rf.data_q[39]``
-     - -358.8
+     - ``u_fetch``
+     - ``u_fetch.fetch_line_q[3]``
+     - ``u_dispatch.ex_pkt_q[371]``
+     - -330.8
+     - 265
+   * - small ``sy_dsp``
+     - ``u_fetch.u_itcm``
+     - ITCM macro ``addr_in[7]`` (bank 0, column 0)
+     - ``u_dispatch.ex_pkt_q[371]``
+     - -313.3
+     - 72
+   * - small ``sy_dsp``
+     - ``u_vq``
+     - ``u_vq.entry_q[1][387]``
+     - ``u_dispatch.ex_pkt_q[371]``
+     - -257.7
+     - 136
+   * - small ``sy_dsp``
+     - ``u_dma_slave``
+     - ``u_dma_slave.rd_ax_q[13]``
+     - ``u_fetch.fb_head_q[2]``
+     - -242.7
+     - 99
+   * - small ``sy_dsp``
+     - ``u_sls``
+     - ``u_sls.u_axi_master.w_q[72]``
+     - ``u_dispatch.ex_pkt_q[371]``
+     - -227.9
+     - 132
+   * - small ``sy_dsp``
+     - ``u_ctrl``
+     - ``u_ctrl.loop_q[68]``
+     - ``u_fetch.fb_head_q[2]``
+     - -210.5
+     - 367
+   * - small ``sy_dsp``
+     - ``u_branch``
+     - ``u_branch.target_q[31]``
+     - ``u_dispatch.ex_pkt_q[371]``
+     - -198.9
+     - 14
+   * - small ``sy_dsp``
+     - ``u_scalar_rf``
+     - ``u_scalar_rf.data_q[127]``
+     - ``u_scalar_rf.win_q[135]``
+     - -198.8
      - 111
    * - small ``sy_dsp``
-     - PA
-     - ``u_fetch.u_pa.u_loop.middle_q[203]``
-     - ``u_fetch.fb_head_q[1]``
-     - -335.9
-     - 5,899
+     - ``u_dispatch``
+     - ``u_dispatch.ex_pkt_q[120]``
+     - ``u_fetch.fb_head_q[2]``
+     - -124.1
+     - 405
    * - small ``sy_dsp``
-     - F1
-     - ``u_fetch.fb_data_q[132]``
-     - ``u_fetch.fb_head_q[1]``
-     - -294.2
-     - 1,120
+     - ``u_vissue``
+     - ``u_vissue.vreg_q[10][95]``
+     - ``u_vissue.v1_alu_ctrl_q[23]``
+     - -123.1
+     - 100
    * - small ``sy_dsp``
-     - EX1
-     - ``u_vq.valid_q[3]``
-     - ``u_fetch.fb_head_q[1]``
-     - -257.5
-     - 990
+     - ``u_vlsu``
+     - ``u_vlsu.eng_addr_q[15][14]``
+     - ``u_vlsu.eng_slot_q``
+     - -91.9
+     - 19
    * - small ``sy_dsp``
-     - DC
-     - ``u_dispatch.ex_pkt_q[860]``
-     - ``u_fetch.fb_head_q[1]``
-     - -168.6
-     - 550
-   * - small ``sy_dsp``
-     - V1
-     - ``u_vissue.vreg_q[0][127]``
-     - ``u_vissue.v1_alu_ctrl_q[24]``
-     - -141.2
-     - 117
-   * - small ``sy_dsp``
-     - V3
-     - ``u_vissue.u_vmac.v3_acc_q[321]``
-     - ``u_vissue.u_vmac.v3_partial_q[198]``
-     - -74.8
-     - 196
+     - ``u_vissue.u_vmac``
+     - ``u_vissue.u_vmac.acc_q[0][37]``
+     - ``u_vissue.u_vmac.v3_partial_q[0]``
+     - -22.0
+     - 70
    * - large ``sy_dsp``
-     - F0
+     - ``u_fetch.u_pa``
+     - ``u_fetch.u_pa.u_loop.saved_q[144]``
+     - ``u_dispatch.ex_pkt_q[472]``
+     - -385.7
+     - 5,457
+   * - large ``sy_dsp``
+     - ``u_fetch``
+     - ``u_fetch.fetch_line_q[6]``
+     - ``u_dispatch.ex_pkt_q[472]``
+     - -343.0
+     - 1,164
+   * - large ``sy_dsp``
+     - ``u_fetch.u_itcm``
+     - ITCM macro ``addr_in[6]`` (bank 0, column 0)
+     - ``u_dispatch.ex_pkt_q[472]``
+     - -299.0
+     - 166
+   * - large ``sy_dsp``
+     - ``u_vq``
+     - ``u_vq.entry_q[2][387]``
+     - ``u_scalar_rf.data_q[167]``
+     - -247.8
+     - 623
+   * - large ``sy_dsp``
+     - ``u_ctrl``
+     - ``u_ctrl.loop_q[96]``
+     - ``u_dispatch.ex_pkt_q[472]``
+     - -211.6
+     - 105
+   * - large ``sy_dsp``
+     - ``u_dma_slave``
+     - ``u_dma_slave.rd_ax_q[19]``
+     - ``u_dispatch.ex_pkt_q[472]``
+     - -151.9
+     - 262
+   * - large ``sy_dsp``
+     - ``u_dispatch``
+     - ``u_dispatch.ex_pkt_q[369]``
+     - ``u_dispatch.ex_pkt_q[472]``
+     - -148.3
+     - 294
+   * - large ``sy_dsp``
+     - ``u_vlsu``
+     - ``u_vlsu.eng_addr_q[107][17]``
+     - ``u_vq.rd_ptr_q[0]``
+     - -104.0
+     - 166
+   * - large ``sy_dsp``
+     - ``u_vissue.u_vmac``
+     - ``u_vissue.u_vmac.acc_q[4][190]``
+     - ``u_vissue.u_vmac.v3_acc_q[144]``
+     - -90.1
+     - 1,800
+   * - large ``sy_dsp``
+     - ``u_branch``
+     - ``u_branch.target_q[24]``
+     - ``u_dispatch.ex_pkt_q[472]``
+     - -82.0
+     - 28
+   * - large ``sy_dsp``
+     - ``u_scalar_rf``
+     - ``u_scalar_rf.keep_q[6]``
+     - ``u_dispatch.ex_pkt_q[472]``
+     - -74.9
+     - 69
+   * - large ``sy_dsp``
+     - ``u_sls``
+     - ``u_sls.u_axi_master.w_q[35]``
+     - ``u_dispatch.ex_pkt_q[472]``
+     - -49.6
+     - 113
+   * - large ``sy_dsp``
+     - ``u_pred_rf``
+     - ``u_pred_rf.preds_q[6]``
+     - ``u_dispatch.ex_pkt_q[472]``
+     - -18.4
+     - 4
+   * - large ``sy_fetch``
+     - ``u_pa``
+     - ``u_pa.u_loop.loop_q[53]``
+     - ``fb_head_q[0]``
+     - -49.5
+     - 36
+   * - large ``sy_fetch``
+     - ``u_itcm``
      - ITCM macro ``addr_in[7]`` (bank 0, column 0)
-     - ``u_fetch.u_pa.u_loop.slot_q[2]``
-     - -717.7
-     - 200
-   * - large ``sy_dsp``
-     - PA
-     - ``u_fetch.u_pa.u_loop.middle_q[0]``
-     - ``u_fetch.u_pa.u_loop.slot_q[2]``
-     - -654.2
-     - 10,916
-   * - large ``sy_dsp``
-     - F1
-     - ``u_fetch.fb_data_q[1506]``
-     - ``u_fetch.u_pa.u_loop.slot_q[2]``
-     - -603.7
-     - 2,148
-   * - large ``sy_dsp``
-     - DC
-     - ``u_dispatch.ex_pkt_q[150]``
-     - ``u_fetch.u_pa.u_loop.slot_q[2]``
-     - -591.2
-     - 1,116
-   * - large ``sy_dsp``
-     - EX1
-     - ``u_vq.valid_q[7]``
-     - ``u_fetch.u_pa.u_loop.slot_q[2]``
-     - -578.9
-     - 4,310
-   * - large ``sy_dsp``
-     - DMA
-     - ``u_dma_slave.wb_data_q[47]``
-     - ``u_fetch.u_pa.u_loop.slot_q[2]``
-     - -513.6
-     - 521
-   * - large ``sy_dsp``
-     - VR
-     - ``u_vlsu.eng_addr_q[29][16]``
-     - ``u_vq.rd_ptr_q[3]``
-     - -291.9
-     - 608
-   * - large ``sy_dsp``
-     - V3
-     - ``u_vissue.u_vmac.acc_q[1][424]``
-     - ``u_vissue.u_vmac.v3_partial_q[264]``
-     - -141.1
-     - 1,508
-   * - large ``sy_fetch``
-     - PA
-     - ``u_pa.u_loop.middle_q[116]``
-     - ``commit_i[135]``
-     - -219.4
-     - 816
-   * - large ``sy_fetch``
-     - F0
-     - ``fetch_line_q[4]``
-     - ``redirect_i[35]``
-     - -134.3
-     - 12
-   * - large ``sy_fetch``
-     - PA (output)
-     - ``dly_ok_o``
-     - ``u_pa.pc_q[20]``
-     - -126.6
-     - 1
+     - ``redirect_i[68]``
+     - -20.1
+     - 16
    * - large ``sy_dispatch``
-     - DC
-     - ``ex_pkt_q[1205]``
-     - ``pkt_i[311]``
-     - -32.4
-     - 1
+     - ``sy_dispatch``
+     - ``ex_pkt_q[1206]``
+     - ``pkt_i[417]``
+     - -57.6
+     - 13
    * - large ``sy_vissue``
-     - V2
-     - ``u_vmac.v2_high0_q[1298]``
-     - ``u_vmac.v1_x0_q[880]``
-     - -126.5
-     - 10
+     - ``u_vmac``
+     - ``u_vmac.v2_low0_q[873]``
+     - ``u_vmac.v1_x0_q[592]``
+     - -202.9
+     - 45
    * - large ``sy_vlsu``
-     - VR
+     - ``sy_vlsu``
      - ``eng_addr_q[105][17]``
      - ``op_i[3]``
      - -127.0
-     - 202
-   * - large ``sy_vlsu``
-     - V1
-     - ``eng_sel_q[11]``
-     - ``eng_addr_q[5][4]``
-     - -68.8
-     - 25
+     - 227
+   * - large ``sy_dtcm``
+     - ``g_bank``
+     - ``g_bank[7].u_bank.u_ram.g_macros.g_rows.row_q[0]``
+     - ``dma_rd_req_i[2]``
+     - -282.4
+     - 56
 
-In all, 9,211 of the 26,176 endpoints of the small build and 21,327 of the
-107,552 of the large build fail by the ideal clock. Of these, 8,827 in the
-small build start at the fetch buffer head pointer ``u_fetch.fb_head_q`` and
-19,210 in the large build at the loop slot register
-``u_fetch.u_pa.u_loop.slot_q``, and their paths fan out across the fetch
-buffer, packet assembly, dispatch, the EX1 registers and the DMA slave. On the
-worst large path one inverter behind ``slot_q[2]`` drives 30 pins with a
-402 ps slew. Both whole builds meet by the layout estimate (32.0 ps small,
-54.7 ps large), so these failures come from fan-out that the estimate buffers
-and not from logic depth.
+In all, 3,336 of the 26,120 endpoints of the small build and 10,251 of the
+107,525 of the large build fail by the ideal clock, against 9,211 and 21,327
+on ``ce7065b``. Of these, 2,793 in the small build start at the fetch buffer
+head pointer ``u_fetch.fb_head_q``, and 7,930 in the large build at the
+dispatch packet register ``u_dispatch.ex_pkt_q``. Their paths fan out across
+packet assembly, the fetch line select, the ITCM request, the vector queue
+and the registers loaded at commit. On the worst large path five nets drive
+17 to 57 pins, with slews up to 292 ps, and on the worst small path five nets
+drive 16 to 30 pins. Both whole builds meet by the layout estimate (4.6 ps
+small, 76.4 ps large), so we read these failures as fan-out that the estimate
+buffers, but the small build keeps only 4.6 ps of that margin.
 
-The same holds for ``sy_dispatch``, ``sy_vissue`` and ``sy_vlsu``, whose
-estimates are 31.3, 42.1 and 18.7 ps. The estimate path of ``sy_dispatch``
-goes through two gates that drive 31 and 17 pins.
+The unit runs that miss by the ideal clock all meet the estimate:
 
-``sy_fetch`` misses by the estimate as well, so its failures are logic depth.
-Its worst estimate path runs from ``u_pa.pc_q[4]`` to the output ``dly_ok_o``
-(-225.9 ps), which is timed against the 706 ps output budget. The worst
-register path runs from ``u_pa.pc_q[4]`` to the loop register
-``u_pa.u_loop.loop_q[58]`` (-23.8 ps). The whole large build, which contains
-the same unit, meets by the estimate.
-
-The RTL changed in several places between ``d20d0db`` and ``ce7065b``. EX1
-reads the scalar registers through one-hot selects decoded in DC, and dispatch
-adds the packet address once per source after the class crossbar. The VALU is
-one partitioned 32-bit word slice for every element type, which took the large
-``sy_valu`` from 95,147 to 40,418 cells. The MAC splits each product at the
-middle byte of the multiplier between V1 and V2, and the VLSU forms the strided
-address sets per slot. In fetch, a BR target reaches F0 from a register one
-cycle after its commit, and F0 selects the next line with the commit decision
-in the last mux level.
+- ``sy_dispatch`` (estimate 1.7 ps) runs through three gates that drive 30 to
+  33 pins.
+- ``sy_vissue`` (estimate 2.1 ps) misses on the MAC product split from V1 to
+  V2, whose path holds four nets of 14 to 20 pins with slews near 200 ps.
+- ``sy_dtcm`` (estimate 35.1 ps) misses from the DMA read request through one
+  gate that drives 77 pins.
+- ``sy_vlsu`` (estimate 18.7 ps) misses from ``op_i`` to the strided address
+  sets, with the same worst path and slack as on ``ce7065b``.
+- ``sy_fetch`` (estimate 46.9 ps) misses from the fetch buffer head pointer to
+  the loop register ``u_pa.u_loop.loop_q``. No net on that path drives more
+  than 10 pins, so this miss comes from logic depth, about 50 gates between
+  the two registers. The same holds for the four-slot fetch (-165.4 ps by the
+  ideal clock, 52.6 ps by the estimate).
 
 What was not run
 ----------------
