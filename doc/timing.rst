@@ -261,13 +261,14 @@ Every unit meets by the layout estimate. ``sy_fetch``, ``sy_dispatch``,
 ``sy_vissue``, ``sy_vlsu`` and ``sy_dtcm`` miss by the ideal clock only, and
 the other twelve units meet both figures.
 
-The RTL of eleven units is the same on ``ce7065b`` and ``fa06861``, and
-their figures are unchanged. ``sy_vissue`` and ``sy_dtcm`` differ with the
-same RTL because the SDC changed in between: their trace outputs are no
-longer timed, and the port delays count from a register's clock pin (see
-Constraints). ``sy_dtcm`` now misses by the ideal clock on paths from the
-DMA read request to the row registers of the bank wrappers, through one gate
-that drives 77 pins with a 492 ps slew, and meets the estimate with 35.1 ps.
+The RTL of fifteen units is the same on ``ce7065b`` and ``fa06861``, and
+thirteen of them give the same figures. ``sy_vissue`` and ``sy_dtcm`` differ
+with the same RTL because the SDC changed in between (``cce1f83`` and
+``2eb3640``): their trace outputs are no longer timed, and the port delays
+count from a register's clock pin (see Constraints). ``sy_dtcm`` now misses
+by the ideal clock on paths from the DMA read request to the row registers of
+the bank wrappers, through one gate that drives 77 pins with a 492 ps slew,
+and meets the estimate with 35.1 ps.
 The front-end changes after ``ce7065b`` took the large ``sy_fetch`` from
 -219.4 ps by the ideal clock and -225.9 ps by the estimate to -49.5 and
 46.9 ps, and ``sy_dispatch`` from -32.4 and 31.3 ps to -57.6 and 1.7 ps.
@@ -305,16 +306,6 @@ core.
 Layout
 ------
 
-The figures of this section were measured on the RTL of ``ce7065b`` with the
-flow (``syn/`` and ``tools/``) of ``ec199a4``, by the per-block targets
-``make build/pnr/<build>/<unit>/flow.ok`` and the table of ``make pnr``. The
-small build whole and ``sy_dtcm`` ran before the last change of that flow,
-which only has the flow's own make run with one job. The small build whole
-was laid out with the SDC of ``cce1f83``, which lacks only the trace-port
-exception described under Constraints. The small build has no such port, so
-its constraints are the same, and ``make pnr`` was given
-``-o build/synth/small/sy_dsp/run.ok`` so that it did not synthesize it again.
-
 ``make pnr`` synthesizes each block and runs the router under the stock
 OpenROAD-flow-scripts flow from ``syn/config.mk`` and ``syn/sy_dsp.sdc``, from
 floorplan to the final report. The small build is laid out whole. The large
@@ -323,7 +314,7 @@ cells after synthesis is laid out by its submodules, with fewer vector lanes
 or with fewer slots. Every reduced parameter stays inside the span between
 the small and the large build.
 
-.. list-table:: Blocks of ``make pnr``
+.. list-table:: Blocks of ``make pnr`` (cells of ``fa06861`` for the blocks run again, of ``ce7065b`` for the rest)
    :header-rows: 1
 
    * - Block
@@ -332,7 +323,7 @@ the small and the large build.
      - Why
    * - small ``sy_dsp``
      - small build
-     - 163,095
+     - 163,416
      - whole build
    * - large ``sy_dispatch``, ``sy_scalar_rf``, ``sy_pred_rf``, ``sy_salu``,
        ``sy_branch``, ``sy_sls``, ``sy_vcap``, ``sy_ctrl``, ``sy_vq``,
@@ -343,19 +334,19 @@ the small and the large build.
    * - large ``sy_fetch_itcm``, ``sy_fetch_align``
      - large build
      - 3,037 and 987
-     - submodules of ``sy_fetch`` (60,467 cells)
+     - submodules of ``sy_fetch`` (61,654 cells)
    * - large-i4 ``sy_fetch_pa``
      - large build with ``ISSUE_W=4``
-     - 29,923
+     - 31,333
      - 48,921 cells at ``ISSUE_W=8``
    * - large-i4 ``sy_fetch``
      - large build with ``ISSUE_W=4``
-     - 37,846
+     - 38,412
      - fetch buffer and line select, which lie outside the submodules
    * - large-v256 ``sy_valu``, ``sy_vperm``
      - large build with ``VLEN=256``
      - 9,644 and 7,830
-     - submodules of ``sy_vissue`` (556,953 cells)
+     - submodules of ``sy_vissue`` (567,206 cells)
    * - large-v128 ``sy_vmac``
      - large build with ``VLEN=128``
      - 30,823
@@ -395,7 +386,13 @@ that misses.
 The table gives the figures of the routed blocks after extraction.
 Utilization is the area of the cells and macros over the core area.
 
-.. list-table:: Routed blocks, ``make pnr``
+The four blocks whose RTL changed after ``ce7065b`` were laid out on
+``fa06861`` with the flow of the same commit, one at a time, each by its own
+target (``make build/pnr/<build>/<unit>/flow.ok PNR_THREADS=4``). The table
+was then written by ``make pnr`` with ``PNR_BLOCKS`` set to those four
+blocks, which found every layout up to date.
+
+.. list-table:: Routed blocks on ``fa06861``, ``make pnr``
    :header-rows: 1
 
    * - Block
@@ -411,29 +408,82 @@ Utilization is the area of the cells and macros over the core area.
      - Unrouted
      - Result
    * - small ``sy_dsp``
-     - 179,086
+     - 181,477
      - 16
-     - 62,554
+     - 62,727
      - 46%
-     - 186.1
-     - 23.8
-     - 1012.3
-     - 5.3
+     - 153.7
+     - 10.4
+     - 1050.3
+     - 13.3
      - 0
      - 0
      - pass
    * - large ``sy_dispatch``
-     - 17,574
+     - 17,717
      - 0
-     - 2,131
+     - 2,145
      - 37%
-     - 346.2
-     - 30.6
-     - 836.8
-     - 9.7
+     - 303.5
+     - 31.5
+     - 828.5
+     - 8.6
      - 0
      - 0
      - pass
+   * - large-i4 ``sy_fetch_pa``
+     - 35,831
+     - 0
+     - 5,010
+     - 50%
+     - 49.3
+     - 30.8
+     - 497.5
+     - 10.2
+     - 0
+     - 0
+     - pass
+   * - large-i4 ``sy_fetch``
+     - 43,727
+     - 16
+     - 28,661
+     - 46%
+     - 269.5
+     - 33.4
+     - 606.9
+     - 12.4
+     - 0
+     - 0
+     - pass
+
+All four pass. ``sy_fetch_pa`` with four slots, which missed setup by
+209.9 ps at the slow corner on ``ce7065b`` (from ``fb_head_i[2]`` to
+``dly_ok_o``), now passes with the retimed delay-packet check. The small build
+whole has 153.7 ps of setup slack at the slow corner, against 186.1 ps on
+``ce7065b``, and the whole fetch at four slots 269.5 ps, against 136.0 ps.
+
+The other blocks were laid out on the RTL of ``ce7065b`` with the flow
+(``syn/`` and ``tools/``) of ``ec199a4``, by the per-block targets, and
+summarized by the same script. ``sy_dtcm`` ran before the last change of that
+flow, which only has the flow's own make run with one job. Their RTL, the SDC
+and the layout flow are the same on ``fa06861``, so they were not laid out
+again.
+
+.. list-table:: Routed blocks on ``ce7065b``, by their own targets
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - Macros
+     - Area (um2)
+     - Utilization
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+     - DRC
+     - Unrouted
+     - Result
    * - large ``sy_scalar_rf``
      - 20,807
      - 0
@@ -578,30 +628,6 @@ Utilization is the area of the cells and macros over the core area.
      - 0
      - 0
      - pass
-   * - large-i4 ``sy_fetch_pa``
-     - 34,580
-     - 0
-     - 4,877
-     - 50%
-     - -209.9
-     - 27.0
-     - 370.8
-     - 8.2
-     - 0
-     - 0
-     - FAIL
-   * - large-i4 ``sy_fetch``
-     - 44,333
-     - 16
-     - 28,656
-     - 46%
-     - 136.0
-     - 27.2
-     - 569.3
-     - 9.2
-     - 0
-     - 0
-     - pass
    * - large-v256 ``sy_valu``
      - 10,967
      - 0
@@ -651,60 +677,22 @@ Utilization is the area of the cells and macros over the core area.
      - 0
      - pass
 
-Every block passes on ``ce7065b`` except ``sy_fetch_pa`` with four slots,
-which misses setup by 209.9 ps at the slow corner on the same path as on
-``d20d0db`` (-148.5 ps then), from the input ``fb_head_i[2]`` to the output
-``dly_ok_o``, timed from port to port. The whole fetch at four slots passes,
-with 136.0 ps of setup slack at the slow corner on its path to ``dly_ok_o``,
-which there starts at a register.
+``sy_dtcm`` passes with the port delays counted from a register's clock pin.
+On ``d20d0db`` its ports were timed from ``clk_i``, so the tree latency
+behind every port path counted as skew, and the unit missed by -191.5 ps of
+setup and -715.6 ps of hold at the slow corner after hold repair had stopped
+at its buffer limit. On ``ce7065b`` hold repair after the clock tree step
+found 63 endpoints and inserted 265 buffers. The tree of that run spans 330
+to 692 ps of latency at the slow corner, as the clock tree report gives it.
 
-The delay-packet check and the fetch-buffer lookup were then changed in the
-RTL of ``a2cb643``, and ``sy_fetch_pa`` with four slots passes on that RTL, by
-``make WORK_DIR=build/merged build/merged/pnr/large-i4/sy_fetch_pa/flow.ok``
-with the flow of ``ec199a4``. It has 32,146 cells after synthesis and 36,416
-after layout.
+Note that ``sy_salu`` holds no registers and is timed from port to port
+between the two 30% budgets, which leaves 941 ps. It passes with 49.8 ps of
+setup slack at the slow corner.
 
-.. list-table:: ``sy_fetch_pa`` with four slots on ``a2cb643``
-   :header-rows: 1
-
-   * - WC setup (ps)
-     - WC hold (ps)
-     - BC setup (ps)
-     - BC hold (ps)
-     - DRC
-     - Unrouted
-     - Result
-   * - 79.5
-     - 29.1
-     - 516.8
-     - 9.5
-     - 0
-     - 0
-     - pass
-
-The other blocks were not laid out again on ``a2cb643``.
-
-The three blocks that missed on ``d20d0db`` were laid out a second time:
-
-- ``sy_dtcm`` passes with the port delays counted from a register's clock pin.
-  On ``d20d0db`` its ports were timed from ``clk_i``, so the tree latency
-  behind every port path counted as skew, and the unit missed by -191.5 ps of
-  setup and -715.6 ps of hold at the slow corner after hold repair had stopped
-  at its buffer limit. Now hold repair after the clock tree step found 63
-  endpoints and inserted 265 buffers. The tree of this run spans 330 to 692 ps
-  of latency at the slow corner, as the clock tree report gives it. The setup
-  miss on ``trc_mem_data_o`` was a port-to-port path from the DMA read
-  request, and the trace ports are no longer timed (see Constraints).
-- ``sy_salu`` passes on ``ce7065b`` with 49.8 ps of setup slack at the slow
-  corner, with no change to its RTL. It holds no registers and is timed from
-  port to port between the two 30% budgets, which leaves 941 ps.
-- ``sy_fetch_pa`` with four slots still misses on ``ce7065b`` and passes on
-  ``a2cb643``, as given above.
-
-The run times below were taken with one or two threads a block on a shared
-machine whose load average stood between 40 and 65 on its eight cores, so the
-wall times are far above what a quiet machine gives. The CPU times are the
-better guide.
+The runs of ``fa06861`` took four threads a block on a machine whose load
+average stood between 50 and 95 on its eight cores. The runs of ``ce7065b``
+took one or two threads at a load between 40 and 65. The wall times are far
+above what a quiet machine gives, and the CPU times are the better guide.
 
 .. list-table:: Run time of each layout, from the flow's logs
    :header-rows: 1
@@ -712,12 +700,12 @@ better guide.
    * - Block
      - Wall (min)
      - CPU (min)
-   * - small ``sy_dsp``
-     - 56.2
-     - 23.7
-   * - large ``sy_dispatch``
-     - 2.4
-     - 2.3
+   * - small ``sy_dsp`` (``fa06861``)
+     - 70.0
+     - 25.5
+   * - large ``sy_dispatch`` (``fa06861``)
+     - 4.0
+     - 2.0
    * - large ``sy_scalar_rf``
      - 4.2
      - 4.1
@@ -754,12 +742,12 @@ better guide.
    * - large ``sy_fetch_align``
      - 0.5
      - 0.4
-   * - large-i4 ``sy_fetch_pa``
-     - 3.7
-     - 3.6
-   * - large-i4 ``sy_fetch``
-     - 5.2
-     - 5.2
+   * - large-i4 ``sy_fetch_pa`` (``fa06861``)
+     - 6.0
+     - 4.5
+   * - large-i4 ``sy_fetch`` (``fa06861``)
+     - 7.9
+     - 7.0
    * - large-v256 ``sy_valu``
      - 1.1
      - 1.1
@@ -920,8 +908,59 @@ Every large block was proved equal to its RTL of ``d20d0db``. The two steps
 have since been run on three of them, each by its own target
 (``make build/equiv/large/<unit>/equiv.ok``): ``sy_pred_rf`` and ``sy_salu``
 on the RTL of ``ce7065b`` and ``sy_branch`` on that of ``488bf7a``. Each step
-passed in 10 s or less. The other large blocks have not been proved on
-``ce7065b`` or with the two steps.
+passed in 10 s or less. The other large blocks of the table above have not
+been proved on ``ce7065b`` or with the two steps.
+
+The three large blocks whose RTL changed after ``ce7065b`` were proved in the
+two steps on ``fa06861``, with two threads a step, each step by its own
+target. The table was then confirmed by ``make equiv`` with ``PNR_BLOCKS``
+set to the four blocks of ``fa06861``, which found every proof up to date.
+
+.. list-table:: Changed large blocks in two steps, ``make equiv`` on ``fa06861``
+   :header-rows: 1
+
+   * - Block
+     - Step
+     - Compare points
+     - Result
+     - Wall time (s)
+     - CPU time (s)
+   * - large ``sy_dispatch``
+     - synthesis against RTL
+     - 1,522
+     - equivalent (exit 0)
+     - 72
+     - 22
+   * - large ``sy_dispatch``
+     - layout against synthesis
+     - 6,834
+     - equivalent (exit 0)
+     - 14
+     - 5
+   * - large-i4 ``sy_fetch_pa``
+     - synthesis against RTL
+     - 518
+     - equivalent (exit 0)
+     - 166
+     - 56
+   * - large-i4 ``sy_fetch_pa``
+     - layout against synthesis
+     - 16,892
+     - equivalent (exit 0)
+     - 25
+     - 13
+   * - large-i4 ``sy_fetch``
+     - synthesis against RTL
+     - 3,193
+     - equivalent (exit 0)
+     - 206
+     - 96
+   * - large-i4 ``sy_fetch``
+     - layout against synthesis
+     - 22,999
+     - equivalent (exit 0)
+     - 20
+     - 23
 
 Netlist checks
 --------------
@@ -939,11 +978,13 @@ ASAP7 cell models and the simulation models of the RAM macros (``rtl/sim/``).
   release that ``halted_o``, ``exc_valid_o``, ``irq_ack_o`` and the valid and
   ready signals of both AXI ports are known.
 
-Both passed at ``make gates`` on the small-build netlist that the synthesis
-rule of ``make synth`` writes for the RTL of ``ce7065b`` (163,095 cells), with
-the testbenches of the same commit. The ``fir`` test ran 28,257 cycles with
-the MAC slot busy in 16,384 of the 16,652 kernel cycles (98.4%) and no error,
-and the reset check saw every control output known in every cycle checked.
+Both passed at ``make gates SIM_FLAGS="--timescale 1ns/1ps --threads 2"`` on
+the small-build netlist that the synthesis rule of ``make synth`` writes for
+the RTL of ``fa06861`` (163,416 cells), with the testbenches of the same
+commit. The ``fir`` test ran 28,257 cycles with the MAC slot busy in 16,384
+of the 16,652 kernel cycles (98.4%) and no error, and the reset check saw
+every control output known in every cycle checked. The figures of the
+``fir`` run are the same as on ``ce7065b``.
 
 To show that the twin compares the ports, one inverter that drives
 ``m_axi_req_o[27]`` was replaced by a buffer in a copy of the ``d20d0db``
@@ -1198,18 +1239,14 @@ The unit runs that miss by the ideal clock all meet the estimate:
 What was not run
 ----------------
 
-- The small build whole was floorplanned and placed with an earlier state of
-  ``syn/config.mk`` that lacked the floorplan hook, which leaves a block of its
-  size unchanged. Its first clock tree step ran with a reset hook that also
-  timed ``rst_ni`` at the top, and was stopped. The clock tree step and every
-  step after it were run again with the hook of this note, by the flow's own
-  make call with the variables of ``make pnr``.
-- ``make pnr`` and ``make equiv`` were not run as single make calls. Each
-  block was run through its own make target of the same rule, one to three at
-  a time, and the summaries were written by the same scripts. ``make synth``
-  on ``ce7065b`` ran as one call.
-- The RTL after ``d20d0db``, ``ce7065b`` included, has not been laid out or
-  checked for equivalence, and no netlist of it has been simulated.
+- ``make pnr`` and ``make equiv`` over every block were not run as single make
+  calls. Each block was run through its own make target of the same rule, and
+  the two targets were then called with ``PNR_BLOCKS`` set to the blocks of
+  ``fa06861``. ``make synth`` on ``fa06861`` ran as one call.
+- The blocks whose RTL did not change after ``ce7065b`` were not laid out or
+  proved again on ``fa06861``. Of the large blocks, only ``sy_pred_rf``,
+  ``sy_salu``, ``sy_branch`` and the three changed blocks have been proved in
+  the two steps.
 - The large ``sy_vlsu`` and the parts of ``sy_fetch`` and ``sy_vissue`` named
   above have no layout in the large build.
 - No layout was checked by a DRC deck beyond the router's own checks, and no
