@@ -295,6 +295,48 @@ their own run targets on ``fa06861``, with the results below.
      - 52.6
      - 38,412
 
+The vector issue unit was then split into an issue stage and a register file
+(``664a799``), and the split was merged into this branch as ``0081d73``. Its
+runs below were made on that commit by their own targets
+(``make build/synth/<build>/<unit>/run.ok SYNTH_THREADS=3``). The small build
+whole was synthesized again by its own target and gave the netlist of
+``fa06861`` with only the names of the vector issue registers changed (they
+now hold the ``u_rf`` and ``u_stage`` levels), so its layout and proofs of
+``fa06861`` stand for the same gates. The large build whole was not
+synthesized again on ``0081d73``.
+
+.. list-table:: Vector issue after the split, on ``0081d73``
+   :header-rows: 1
+
+   * - Run
+     - Worst path
+     - Slack (ps)
+     - Estimate (ps)
+     - Cells
+   * - large ``sy_vissue``
+     - ``u_vmac.v1_x0_q[592]`` to ``u_vmac.v2_low0_q[873]``
+     - -202.9
+     - 2.1
+     - 567,206
+   * - large ``sy_vissue_stage``
+     - ``head_i[262]`` to ``vmac_b_o[0]``
+     - 100.8
+     - 23.1
+     - 21,212
+   * - large ``sy_vissue_rf``
+     - ``vls_vs_i[0]`` to ``vls_vs_data_o[579]``
+     - 256.8
+     - 4.1
+     - 134,875
+   * - large-v256 ``sy_vissue_rf``
+     - ``vmac_va_i[2]`` to ``vmac_va_data_o[153]``
+     - 164.5
+     - 13.2
+     - 33,812
+
+The large ``sy_vissue`` gives the same figures as before the split. The issue
+stage and the register file meet both figures at every size run.
+
 The large ITCM takes sixteen ``fakeram_256x128`` and the large DTCM 64 of them
 (16 banks of 1,024 rows by 128 bits).
 
@@ -347,6 +389,14 @@ the small and the large build.
      - large build with ``VLEN=256``
      - 9,644 and 7,830
      - submodules of ``sy_vissue`` (567,206 cells)
+   * - large ``sy_vissue_stage``
+     - large build
+     - 21,212
+     - issue stage of ``sy_vissue``
+   * - large-v256 ``sy_vissue_rf``
+     - large build with ``VLEN=256``
+     - 33,812
+     - vector register file of ``sy_vissue``
    * - large-v128 ``sy_vmac``
      - large build with ``VLEN=128``
      - 30,823
@@ -358,13 +408,13 @@ the small and the large build.
 
 The load-store unit grows with the product of the vector width and the row of
 all DTCM banks, so it keeps the 16 banks of the large build and is laid out
-with 128-bit vectors over 32-bit banks. The vector register file and issue
-stages of ``sy_vissue`` are still not laid out in the large build. They lie
-outside the VALU, permute and MAC units, and ``sy_vissue`` holds all three, so
-even at ``VLEN=128`` it is above 40,000 cells (the VMAC alone has 30,823
-there). It was not synthesized at that size for this note. Splitting the
-register file and issue stages into a module of their own would let them be
-laid out alone. They are laid out in the small build whole.
+with 128-bit vectors over 32-bit banks.
+
+From ``664a799`` on, ``sy_vissue`` holds the issue stage ``sy_vissue_stage``
+and the vector register file ``sy_vissue_rf`` beside the VALU, permute and
+MAC units. The issue stage is laid out at full size. The register file is
+laid out with 256-bit vectors, and its run at full size is given under
+Synthesis.
 
 The config sets the slow and fast corners with the macro libraries behind the
 cell libraries, a 45% core utilization and a 60% placement density, and a
@@ -461,6 +511,66 @@ All four pass. ``sy_fetch_pa`` with four slots, which missed setup by
 ``dly_ok_o``), now passes with the retimed delay-packet check. The small build
 whole has 153.7 ps of setup slack at the slow corner, against 186.1 ps on
 ``ce7065b``, and the whole fetch at four slots 269.5 ps, against 136.0 ps.
+
+The two blocks of the split vector issue unit were laid out on ``0081d73``
+in the same way, and their table was written by ``make pnr`` with
+``PNR_BLOCKS`` set to the two blocks. That call fails because of the issue
+stage.
+
+.. list-table:: Vector issue blocks on ``0081d73``, ``make pnr``
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - Macros
+     - Area (um2)
+     - Utilization
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+     - DRC
+     - Unrouted
+     - Result
+   * - large ``sy_vissue_stage``
+     - 39,000
+     - 0
+     - 4,260
+     - 2%
+     - 172.0
+     - -12.8
+     - 553.3
+     - -1.3
+     - 0
+     - 0
+     - FAIL
+   * - large-v256 ``sy_vissue_rf``
+     - 40,876
+     - 0
+     - 5,533
+     - 51%
+     - 261.2
+     - 42.1
+     - 593.8
+     - 13.1
+     - 0
+     - 0
+     - pass
+
+The register file passes. The issue stage misses hold at both corners on
+four endpoints after routing. Its worst path runs from the input
+``head_i[173]`` to the output ``vls_op_o[43]`` with no cell between them,
+because the stage passes the load-store ops of the queue head straight
+through (``vls_op_o`` is ``head_i.vls``). Both port delays count from the
+clock pin of ``v1_alu_a_q[0]``, which the launch reaches in 339.0 ps on the
+early tree delays and the capture in 374.0 ps on the late ones, with no
+pessimism removed, and 22.2 ps of wire does not cover the difference. The
+13,670 ports of the stage also set its core, at 2% utilization. Hold repair
+after the clock tree and after global routing inserted 1,792 and 367 hold
+buffers, and the flow repairs nothing after detailed routing. The path has no function
+inside the unit, so we take the fix to be in the RTL: the load-store ops
+should go from the queue head to ``sy_vlsu`` in ``sy_vissue`` itself, so
+that the stage has no port-to-port wire. This has not been done.
 
 The other blocks were laid out on the RTL of ``ce7065b`` with the flow
 (``syn/`` and ``tools/``) of ``ec199a4``, by the per-block targets, and
@@ -754,6 +864,12 @@ above what a quiet machine gives, and the CPU times are the better guide.
    * - large-v256 ``sy_vperm``
      - 1.8
      - 1.7
+   * - large ``sy_vissue_stage`` (``0081d73``)
+     - 8.7
+     - 5.7
+   * - large-v256 ``sy_vissue_rf`` (``0081d73``)
+     - 5.5
+     - 5.7
    * - large-v128 ``sy_vmac``
      - 3.0
      - 2.9
@@ -961,6 +1077,44 @@ set to the four blocks of ``fa06861``, which found every proof up to date.
      - equivalent (exit 0)
      - 20
      - 23
+
+Both blocks of the split vector issue unit were proved in the two steps on
+``0081d73`` by the same targets and by ``make equiv`` with ``PNR_BLOCKS`` set
+to them. The issue stage is proved although its layout misses hold.
+
+.. list-table:: Vector issue blocks in two steps, ``make equiv`` on ``0081d73``
+   :header-rows: 1
+
+   * - Block
+     - Step
+     - Compare points
+     - Result
+     - Wall time (s)
+     - CPU time (s)
+   * - large ``sy_vissue_stage``
+     - synthesis against RTL
+     - 7,340
+     - equivalent (exit 0)
+     - 62
+     - 21
+   * - large ``sy_vissue_stage``
+     - layout against synthesis
+     - 16,570
+     - equivalent (exit 0)
+     - 8
+     - 5
+   * - large-v256 ``sy_vissue_rf``
+     - synthesis against RTL
+     - 1,696
+     - equivalent (exit 0)
+     - 106
+     - 39
+   * - large-v256 ``sy_vissue_rf``
+     - layout against synthesis
+     - 10,464
+     - equivalent (exit 0)
+     - 4
+     - 6
 
 Netlist checks
 --------------
@@ -1245,10 +1399,12 @@ What was not run
   ``fa06861``. ``make synth`` on ``fa06861`` ran as one call.
 - The blocks whose RTL did not change after ``ce7065b`` were not laid out or
   proved again on ``fa06861``. Of the large blocks, only ``sy_pred_rf``,
-  ``sy_salu``, ``sy_branch`` and the three changed blocks have been proved in
-  the two steps.
-- The large ``sy_vlsu`` and the parts of ``sy_fetch`` and ``sy_vissue`` named
-  above have no layout in the large build.
+  ``sy_salu``, ``sy_branch``, the three changed front-end blocks and the two
+  vector issue blocks have been proved in the two steps.
+- The small build whole was not laid out or proved again on ``0081d73``, and
+  the large build whole was not synthesized on it.
+- The large ``sy_vlsu``, the fetch buffer and line select at eight slots, and
+  the vector register file at full size have no layout in the large build.
 - No layout was checked by a DRC deck beyond the router's own checks, and no
   LVS was run. The netlist checks ran on the synthesized netlist, not on the
   routed one.
