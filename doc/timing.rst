@@ -15,7 +15,9 @@ the retimed delay-packet check, the PC wrap and the dispatch reset). The small
 build whole and the blocks with changed RTL were laid out and proved equal on
 ``fa06861``. Every other block has the same RTL on both commits, and its
 layout figures are those of ``ce7065b``. Its last proof is older still, as
-the Equivalence section gives. Each figure names its make target and commit.
+the Equivalence section gives. The split of the vector issue unit came later
+and was synthesized, laid out and proved on ``0081d73``. Each figure names
+its make target and commit.
 
 Constraints
 -----------
