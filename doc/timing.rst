@@ -574,6 +574,47 @@ inside the unit, so we take the fix to be in the RTL: the load-store ops
 should go from the queue head to ``sy_vlsu`` in ``sy_vissue`` itself, so
 that the stage has no port-to-port wire. This has not been done.
 
+The fetch-buffer stale marks were merged after that, as ``7a127e6``, and
+change the front end again. On that commit the three fetch runs were
+synthesized by their own targets, and only ``sy_fetch_pa`` with four slots
+was laid out, by ``make build/pnr/large-i4/sy_fetch_pa/flow.ok``.
+
+.. list-table:: Front-end runs on ``7a127e6``
+   :header-rows: 1
+
+   * - Run
+     - Worst path (estimate)
+     - Slack (ps)
+     - Estimate (ps)
+     - Cells
+   * - large ``sy_fetch``
+     - ``u_pa.u_loop.slot_q[3]`` to ``dly_ok_o``
+     - -91.7
+     - 43.2
+     - 63,451
+   * - large-i4 ``sy_fetch``
+     - ``u_pa.u_loop.slot_q[3]`` to ``dly_ok_o``
+     - -199.9
+     - 70.1
+     - 39,287
+   * - large-i4 ``sy_fetch_pa``
+     - ``fb_head_i[2]`` to ``setup_o[1]``
+     - -304.4
+     - -169.4
+     - 31,091
+
+The layout of ``sy_fetch_pa`` with four slots on ``7a127e6`` fails. It misses
+setup by 145.4 ps at the slow corner on three endpoints, the worst being the
+output ``setup_o[0]``, and has 38.0 ps of hold slack at the slow corner,
+397.5 ps of setup and 11.4 ps of hold at the fast corner, no DRC violation
+and no unrouted net (35,977 cells). The loop setup output ``setup_o`` is now
+decoded from the fetch-buffer head and tags through the stale marks within
+the cycle, about 58 gates from port to port, which alone has the 941 ps
+between the two port budgets. The whole fetch at four slots meets the
+estimate on the same RTL, so the miss belongs to the unit alone, as the
+``dly_ok_o`` miss of ``ce7065b`` did. It still fails the block, and the fix
+is to be made in the RTL of packet assembly.
+
 The other blocks were laid out on the RTL of ``ce7065b`` with the flow
 (``syn/`` and ``tools/``) of ``ec199a4``, by the per-block targets, and
 summarized by the same script. ``sy_dtcm`` ran before the last change of that
@@ -1404,7 +1445,9 @@ What was not run
   ``sy_salu``, ``sy_branch``, the three changed front-end blocks and the two
   vector issue blocks have been proved in the two steps.
 - The small build whole was not laid out or proved again on ``0081d73``, and
-  the large build whole was not synthesized on it.
+  the large build whole was not synthesized on it. On ``7a127e6`` neither
+  whole build and only the fetch runs named above were run, and the whole
+  fetch at four slots was not laid out.
 - The large ``sy_vlsu``, the fetch buffer and line select at eight slots, and
   the vector register file at full size have no layout in the large build.
 - No layout was checked by a DRC deck beyond the router's own checks, and no
