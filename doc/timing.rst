@@ -614,6 +614,8 @@ between the two port budgets. The whole fetch at four slots meets the
 estimate on the same RTL, so the miss belongs to the unit alone, as the
 ``dly_ok_o`` miss of ``ce7065b`` did. It still fails the block, and the fix
 is to be made in the RTL of packet assembly.
+Both steps of ``make build/equiv/large-i4/sy_fetch_pa/equiv.ok`` passed on
+that layout (exit 0, 29 s and 4 s).
 
 The other blocks were laid out on the RTL of ``ce7065b`` with the flow
 (``syn/`` and ``tools/``) of ``ec199a4``, by the per-block targets, and
