@@ -559,8 +559,8 @@ stage.
      - 0
      - pass
 
-The register file passes. The issue stage misses hold at both corners on
-four endpoints after routing. Its worst path runs from the input
+The register file passes. The issue stage misses hold at both corners, on
+four endpoints at the slow corner. Its worst path runs from the input
 ``head_i[173]`` to the output ``vls_op_o[43]`` with no cell between them,
 because the stage passes the load-store ops of the queue head straight
 through (``vls_op_o`` is ``head_i.vls``). Both port delays count from the
