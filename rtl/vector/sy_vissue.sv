@@ -58,6 +58,16 @@ module sy_vissue
   localparam int unsigned WR_VMAC = 1;
   localparam int unsigned WR_VLD0 = 2;
 
+  // LOAD-STORE OPS
+  // The queue head goes to the load-store unit straight from the input, not
+  // through the issue stage, because a wire across that block alone misses
+  // hold in its own layout.
+  for (genvar k = 0; k < N_VLS; k++) begin : g_vls_op
+    assign vls_op_o[k] = head_i.vls[k];
+  end
+
+  assign vls_seq_o = head_i.seq;
+
   // ISSUE STAGE (VR TO V1)
   logic [VREG_AW-1:0] valu_va;
   logic [VREG_AW-1:0] valu_vb;
@@ -118,9 +128,7 @@ module sy_vissue
       .head_valid_i    (head_valid_i),
       .pop_o           (pop_o),
       .vls_issue_o     (vls_issue_o),
-      .vls_op_o        (vls_op_o),
       .vls_smask_o     (vls_smask_o),
-      .vls_seq_o       (vls_seq_o),
       .vls_ready_i     (vls_ready_i),
       .valu_va_o       (valu_va),
       .valu_vb_o       (valu_vb),

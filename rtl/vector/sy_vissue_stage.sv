@@ -16,9 +16,7 @@ module sy_vissue_stage
     output logic                        pop_o,
     // vector load-store issue
     output logic                        vls_issue_o,
-    output vq_op_t                      vls_op_o        [N_VLS],
     output logic        [   VBYTES-1:0] vls_smask_o     [N_VLS],
-    output logic        [    SEQ_W-1:0] vls_seq_o,
     input  logic                        vls_ready_i,
     // register file reads
     output logic        [  VREG_AW-1:0] valu_va_o,
@@ -337,10 +335,8 @@ module sy_vissue_stage
 
   assign vls_live = head_i.vls[0].live || head_i.vls[1].live;
   assign vls_issue_o = issue && vls_live;
-  assign vls_seq_o = head_i.seq;
 
   for (genvar k = 0; k < N_VLS; k++) begin : g_vls
-    assign vls_op_o[k] = head_i.vls[k];
     assign vls_vs_o[k] = head_i.vls[k].op.body[18:15];
     assign vls_lp_o[k] = head_i.vls[k].op.body[6:4];
     assign vls_smask_o[k] = (head_i.vls[k].op.major == MJ_VSTM) ? vls_lp_data_i[k] : '1;
