@@ -4,6 +4,7 @@ import json
 import re
 import shutil
 import subprocess
+import time
 from pathlib import Path
 
 # A fault in a reset value is invisible to eqy, which compares matched
@@ -39,6 +40,15 @@ def flop_wires(module):
     return wires
 
 
+def drop_aliases(module, flops, registers):
+    """Leave out other names of the excluded registers, such as the input port
+    of a wrapper instance that reads them, so that no pair asserts them equal."""
+    listed = [name for name in flops if excluded(name[5:], "", registers)]
+    bits = {bit for name in listed for bit in module["netnames"][name]["bits"]}
+    return {name: width for name, width in flops.items()
+            if name in listed or not bits.intersection(module["netnames"][name]["bits"])}
+
+
 def escaped(name):
     return "\\" + name + " "
 
@@ -49,7 +59,14 @@ def condition_wires(module, matters):
     return {"gold." + name for name in names if "gold." + name in module["netnames"]}
 
 
-def harness(ports, flops, register, matters, bounded=False, settles=False):
+def excluded(name, register, registers):
+    """Whether a register pair is left out of the pairs that must stay equal."""
+    if name == register:
+        return True
+    return any(name == prefix or name.startswith(prefix + "[") for prefix in registers)
+
+
+def harness(ports, flops, register, matters, bounded=False, settles=False, registers=()):
     inputs = [(name, width) for name, (direction, width) in ports.items() if direction == "input"]
     lines = ["module harness ("]
     lines.append(",\n".join(f"    input [{width - 1}:0] {escaped(name)}" for name, width in inputs))
@@ -62,8 +79,19 @@ def harness(ports, flops, register, matters, bounded=False, settles=False):
     lines.append("  );")
 
     pairs = [name[5:] for name in flops if name.startswith("gold.") and "gate." + name[5:] in flops]
-    kept = [name for name in pairs if name != register]
-    same = " && ".join(f"{escaped('gold.' + name)} == {escaped('gate.' + name)}" for name in kept) or "1'b1"
+    kept = [name for name in pairs if not excluded(name, register, registers)]
+    # Views are compared here as well as through the trigger. The miter lets a
+    # gold bit that may be undefined match anything, and the prover is free to
+    # take that choice in the steps that induction assumes, so the trigger
+    # alone carries no equality from one step to the next.
+    views = [name[5:] for name in ports if name.startswith("gold_view_") and "gate_" + name[5:] in ports]
+    equal = [(f"gold.{name}", f"gate.{name}") for name in kept] + [(f"gold_{name}", f"gate_{name}")
+                                                                   for name in views]
+    same = " && ".join(f"{escaped(gold)} == {escaped(gate)}" for gold, gate in equal) or "1'b1"
+    # Registers excluded by the list may differ later, but both sides start
+    # from one state. Only the mutated reset-value register starts apart.
+    start = " && ".join([f"{escaped('gold.' + name)} == {escaped('gate.' + name)}"
+                         for name in pairs if name != register] + [same])
     if bounded:
         # Both sides start in reset from one state, but for the mutated
         # register, and from then on the outputs are compared. With settles,
@@ -100,82 +128,137 @@ def harness(ports, flops, register, matters, bounded=False, settles=False):
         "  always @* begin",
         "    if (first) begin",
         f"      assume (!{escaped('in_rst_ni')});",
-        f"      assume ({same});",
+        f"      assume ({start});",
         "    end else begin",
         f"      assert ({same});",
         "    end",
         f"    assert (!{escaped('trigger')});",
-        f"    if (!first && settled && {escaped('in_rst_ni')} && ({condition}))",
-        f"      assert ({escaped('gold.' + register)} == {escaped('gate.' + register)});",
-        "  end",
-        "endmodule",
     ]
+    if register:
+        lines += [
+            f"    if (!first && settled && {escaped('in_rst_ni')} && ({condition}))",
+            f"      assert ({escaped('gold.' + register)} == {escaped('gate.' + register)});",
+        ]
+    lines += ["  end", "endmodule"]
     return "\n".join(lines) + "\n", len(kept)
 
 
-def prove(folder, config_path, timeout):
-    """Run the reset proof in folder, which holds gold/ and gate/ copies of rtl/."""
-    config = configparser.ConfigParser()
-    config.read(config_path)
-    design = config["design"]
+def run_sby(folder, mode, depth, script, files, timeout):
+    (folder / "proof.sby").write_text(
+        f"[options]\nmode {mode}\ndepth {depth}\n\n[engines]\nsmtbmc bitwuzla\n\n[script]\n{script}\n"
+        "[files]\n" + "".join(f"{name}\n" for name in files)
+    )
+    try:
+        result = subprocess.run(["sby", "-f", "proof.sby"], cwd=folder, capture_output=True,
+                                text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return None
+    (folder / "sby.log").write_text(result.stdout + result.stderr)
+    return result
+
+
+def prove_property(folder, design, reads, timeout):
+    """Prove the assertions of a harness that instantiates the unmutated RTL."""
+    top = design["top"]
+    if not yosys(reads[0] + "proc\nmemory -nomap\nmemory_map\nopt_clean\nwrite_rtlil design.il\n",
+                 folder, "design.log", timeout):
+        return False
+    result = run_sby(folder, "prove", design.getint("depth", 2), f"read_rtlil design.il\nprep -top {top}\n",
+                     ["design.il"], timeout)
+    return result is not None and result.returncode == 0 and "DONE (PASS, rc=0)" in result.stdout
+
+
+def prove_part(folder, design, config_dir, timeout):
     top = design["top"]
     files = design["files"].split()
-    parameters = " ".join(f"-G {item}" for item in design.get("parameters", "").split())
-    bounded = design.get("mode", "induction") == "bounded"
+    mode = design.get("mode", "induction")
+    bounded = mode == "bounded"
     settles = design.getboolean("settles", False)
     register = design.get("register", "")
     matters = design.get("matters", "1'b1")
+    registers = design.get("registers", "").split()
     depth = design.getint("depth", 2)
 
     # Sources beside the configuration, such as a wrapper that feeds the
     # mutated unit from its neighbours, are read on both sides after the RTL.
     extra = design.get("sources", "").split()
     for name in extra:
-        shutil.copy(Path(config_path).parent / name, folder / name)
+        shutil.copy(config_dir / name, folder / name)
 
+    # A wrapper may take other parameter values on each side, for example to
+    # clear the input fields that the unit never reads on one side only.
     reads = []
     for side in ("gold", "gate"):
+        values = design.get("parameters", "").split() + design.get(f"{side}_parameters", "").split()
+        parameters = " ".join(f"-G {item}" for item in values)
         sources = " ".join([f"{side}/{name}" for name in files] + extra)
         reads.append(f"read_slang -DSYNTHESIS -I {side}/pkg {parameters} {sources} --top {top}\n"
                      f"rename {top} {side}\n")
+    if mode == "property":
+        reads[0] = reads[0].replace(f"rename {top} gold\n", "")
+        return prove_property(folder, design, reads, timeout)
+
+    # A part with a register list pairs every register by name, so no flop may
+    # be merged into a memory read port, where it would lose its name.
+    memory = "memory -nomap -nordff" if registers else "memory -nomap"
     script = "".join(reads) + (
-        "proc\nmemory -nomap\nmemory_map\nopt_clean\n"
+        f"proc\n{memory}\nmemory_map\nopt_clean\n"
         "miter -equiv -flatten -make_outputs -ignore_gold_x gold gate miter\n"
-        "hierarchy -top miter\nopt_clean\nwrite_json miter.json\n"
+        "hierarchy -top miter\nopt_clean\nwrite_json miter.json\nwrite_rtlil whole.il\n"
     )
     if not yosys(script, folder, "miter.log", timeout):
         return False
     module = json.loads((folder / "miter.json").read_text())["modules"]["miter"]
     flops = flop_wires(module)
-    if not bounded and "gold." + register not in flops:
+    if not bounded and register and "gold." + register not in flops:
         return False
+    # Every register named for exclusion must exist, so that a renamed
+    # register cannot leave the proof unnoticed.
+    for name in registers:
+        if not any(excluded(wire[5:], "", [name]) for wire in flops if wire.startswith("gold.")):
+            return False
 
+    flops = drop_aliases(module, flops, registers)
     exposed = set(flops) | condition_wires(module, matters)
     selection = " ".join(f"miter/w:{name}" for name in sorted(exposed))
-    script = "".join(reads) + (
-        "proc\nmemory -nomap\nmemory_map\nopt_clean\n"
-        "miter -equiv -flatten -make_outputs -ignore_gold_x gold gate miter\n"
-        f"hierarchy -top miter\nopt_clean\nexpose {selection}\n"
-        "write_rtlil miter.il\nwrite_json ports.json\n"
-    )
+    script = (f"read_rtlil whole.il\nhierarchy -top miter\nexpose {selection}\n"
+              "write_rtlil miter.il\nwrite_json ports.json\n")
     if not yosys(script, folder, "expose.log", timeout):
         return False
     module = json.loads((folder / "ports.json").read_text())["modules"]["miter"]
     ports = {name: (port["direction"], len(port["bits"])) for name, port in module["ports"].items()}
-    text, count = harness(ports, flops, register, matters, bounded, settles)
+    text, count = harness(ports, flops, register, matters, bounded, settles, registers)
     (folder / "harness.v").write_text(text)
-    (folder / "proof.sby").write_text(
-        f"[options]\nmode {'bmc' if bounded else 'prove'}\n"
-        f"depth {depth}\n\n[engines]\nsmtbmc bitwuzla\n\n[script]\n"
-        "read_rtlil miter.il\nread_verilog -formal harness.v\nprep -top harness\n\n"
-        "[files]\nmiter.il\nharness.v\n"
-    )
-    try:
-        result = subprocess.run(["sby", "-f", "proof.sby"], cwd=folder, capture_output=True,
-                                text=True, timeout=timeout)
-    except subprocess.TimeoutExpired:
+    result = run_sby(folder, "bmc" if bounded else "prove", depth,
+                     "read_rtlil miter.il\nread_verilog -formal harness.v\nprep -top harness\n",
+                     ["miter.il", "harness.v"], timeout)
+    if result is None or result.returncode != 0:
         return False
-    (folder / "sby.log").write_text(result.stdout + result.stderr)
     if bounded:
-        return result.returncode == 0 and "DONE (PASS, rc=0)" in result.stdout
-    return result.returncode == 0 and "successful proof by k-induction" in result.stdout
+        return "DONE (PASS, rc=0)" in result.stdout
+    return "successful proof by k-induction" in result.stdout
+
+
+def prove(folder, config_path, timeout):
+    """Run the reset proof in folder, which holds gold/ and gate/ copies of rtl/."""
+    config = configparser.ConfigParser()
+    config.read(config_path)
+    config_dir = Path(config_path).parent
+    parts = [name for name in config.sections() if name == "design" or name.startswith("design ")]
+    if parts == ["design"]:
+        return prove_part(folder, config["design"], config_dir, timeout)
+    if not parts or "design" in parts:
+        return False
+
+    # A proof in several parts passes only if every part passes, and all of
+    # them share the time limit of the row.
+    deadline = time.monotonic() + timeout
+    for name in parts:
+        part = folder / name.split(None, 1)[1]
+        part.mkdir()
+        for side in ("gold", "gate"):
+            (part / side).symlink_to(folder / side)
+        left = deadline - time.monotonic()
+        if left <= 0 or not prove_part(part, config[name], config_dir, left):
+            return False
+    return True
