@@ -572,7 +572,21 @@ after the clock tree and after global routing inserted 1,792 and 367 hold
 buffers, and the flow repairs nothing after detailed routing. The path has no function
 inside the unit, so we take the fix to be in the RTL: the load-store ops
 should go from the queue head to ``sy_vlsu`` in ``sy_vissue`` itself, so
-that the stage has no port-to-port wire. This has not been done.
+that the stage has no port-to-port wire.
+
+From ``2562875`` on, the load-store ops and their sequence number leave
+``sy_vissue`` from its top, and the stage no longer has these ports. On that
+commit ``make build/pnr/large/sy_vissue_stage/flow.ok`` routes every net with
+no DRC, and hold is met at both corners (+3.0 ps slow, +2.3 ps fast), but
+setup now misses by 149.7 ps at the slow corner (+314.7 ps fast), on 38,098
+cells. The worst path runs from ``head_i[263]`` through the MAC operand select
+to ``vmac_b_o[130]``, port to port, which met with +172.0 ps on ``0081d73``.
+The fewer ports give a smaller core, and the reference pin
+``v1_alu_a_q[0]`` now sees the clock at 396.7 ps, so the path keeps 922 ps
+between the two port budgets and spends most of it on wire and rebuffering.
+In the core this select lies between the queue head register and the MAC's
+V1 registers and is timed whole by the synthesis of the whole builds. The
+miss is listed as a known issue.
 
 The fetch-buffer stale marks were merged after that, as ``7a127e6``, and
 change the front end again. On that commit the three fetch runs were
