@@ -1,0 +1,59 @@
+from dv.model import isa
+from dv.tests.common import Case, align, emit, finish, itcm_rewrite_arg, line_bytes, log_events, \
+    nops, program, rewrite_count_problems, skipping_handler
+
+BODY = 40
+BACK_FROM, BACK_TO = 12, 4   # the first visit of packet 12 branches back to packet 4
+OVERFLOW = 32                # 33rd distinct packet, since packets 4 to 15 run twice
+TRIGGERS = (2, 7)            # first commit of the packet starts the write
+WRITTEN = (4, 14, 30)
+
+
+def build(params):
+    prog = program(params)
+    line = line_bytes(params)
+    skipping_handler(prog, params)
+    rewrites = []
+    blocks = []
+
+    # The pass runs packets 4 to 15 twice. A DMA write that drops the loop
+    # buffer before the second visit must not make them count twice.
+    for trigger in TRIGGERS:
+        for written in WRITTEN:
+            name = f'revisit_{trigger}_{written}'
+            emit(prog, isa.Ref(lambda address, labels, name=name:
+                               isa.movk(29, labels[f'{name}_after']), f'movk {name}'))
+            emit(prog, isa.movk(25, 0))
+            align(prog)
+            emit(prog, isa.loopi(0, f'{name}_0', f'{name}_{BODY - 1}', 2))
+            nops(prog, 2)
+            for k in range(BODY):
+                prog.label(f'{name}_{k}')
+                if k == BACK_FROM - 2:
+                    emit(prog, isa.cmpi(3, 25, 0, 'eq'))
+                elif k == BACK_FROM:
+                    emit(prog, isa.b(f'{name}_{BACK_TO}', g=('p', 3)))
+                elif k == BACK_FROM + 1:
+                    emit(prog, isa.addi(25, 25, 1))
+                else:
+                    emit(prog, isa.addi(1 + k % 4, 1 + k % 4, 1))
+            prog.label(f'{name}_after')
+            emit(prog, isa.mvc_from(6, 'lc0'))
+            rewrites.append((f'{name}_{trigger}', f'{name}_{written}'))
+            blocks.append(f'{name}_{OVERFLOW}')
+    finish(prog)
+
+    labels = prog.labels
+    rewrite = itcm_rewrite_arg((labels[trigger], 1, labels[written] // line * line, line)
+                               for trigger, written in rewrites)
+
+    def sim_check(case_dir, result, params):
+        problems = rewrite_count_problems(case_dir, len(rewrites))
+        raised = [(cause, pc) for _, cause, pc in log_events(case_dir, 'X')]
+        expected = [(5, labels[label]) for label in blocks]
+        if raised != expected:
+            problems.append(f'exceptions {[(c, hex(p)) for c, p in raised]}, '
+                            f'expected cause 5 at {[hex(p) for _, p in expected]}')
+        return problems
+
+    return Case(prog, sim_check=sim_check, plusargs=[rewrite])
