@@ -50,6 +50,7 @@ module sy_fetch_loop
     output logic [1:0] settled_o,  // loop n is live on a committed setup
     output logic [1:0] pending_o,  // loop n is live on a setup still in flight
     output logic inval_o,
+    output logic capture_off_o,  // body packets count but are not captured
     // back-edge hints for F0
     output logic [1:0] follow_ok_o,  // no return commits this cycle
     output logic [1:0] follow_ret_ok_o,  // a return commits this cycle
@@ -91,6 +92,7 @@ module sy_fetch_loop
   logic                                   end_moved;
   logic                                   dma_inval;
   logic                                   inval;
+  logic                                   capture_off_q;
 
   assign inval   = dma_inval || creg_inval;
   assign inval_o = inval;
@@ -321,7 +323,8 @@ module sy_fetch_loop
     logic [           LINE_AW-1:0] start;
     for (int n = 0; n < 2; n++) begin
       follow_base[n] = live[n] && loop_q[n].known && loop_q[n].count > XLEN'(1) &&
-                       !loop_q[n].started && !loop_q[n].body && !setup_pend[n];
+                       (!loop_q[n].started || capture_off_q) && !loop_q[n].body &&
+                       !setup_pend[n];
       if (flush_i) begin
         last = loop_state_i.last[n][LINE_SHIFT+LINE_AW-1:2];
         start = loop_state_i.start[n][LINE_SHIFT+:LINE_AW];
@@ -381,6 +384,45 @@ module sy_fetch_loop
   end
 
   assign tail_o = tail_q;
+
+  // CAPTURE AFTER A DMA RELEASE
+  // A DMA release keeps the capture pointer and the started bodies, so the
+  // overflow count still runs from the setup. Until the next back-edge the
+  // body packets only move the pointer, because the fetch buffer may hold
+  // copies read before the write, and the next pass fills the empty slots.
+  // A fall-through out of every body and anything that arms a loop also end
+  // the window, so that a loop armed after the write is judged by the stale
+  // marks.
+  logic capture_off_d;
+  logic loop_armed;
+
+  assign loop_armed = (emit_i && (setup_i || move_i)) ||
+                      (commit_i.valid && commit_i.loop_set) ||
+                      (commit_i.valid && commit_i.creg_we && commit_i.creg >= CR_LC0 &&
+                       commit_i.creg <= CR_LE1);
+
+  always_comb begin
+    capture_off_d = capture_off_q;
+    if (emit_i && (back || (fall && !(in_body[0] && in_body[1])))) begin
+      capture_off_d = 1'b0;
+    end
+    if (loop_armed || flush_i) begin
+      capture_off_d = 1'b0;
+    end
+    if (dma_inval && !flush_i) begin
+      capture_off_d = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      capture_off_q <= 1'b0;
+    end else begin
+      capture_off_q <= capture_off_d;
+    end
+  end
+
+  assign capture_off_o = capture_off_q;
 
   // LOOP STATE UPDATE
   loop_t [     1:0]                       loop_d;
@@ -446,7 +488,7 @@ module sy_fetch_loop
         if (count_write[n]) begin
           loop_d[n].count = count_dec[n];
         end
-        if (end_hit[n] && in_body[n] && slot_free) begin
+        if (end_hit[n] && in_body[n] && slot_free && !capture_off_q) begin
           loop_d[n].body = 1'b1;
         end
       end
@@ -580,12 +622,17 @@ module sy_fetch_loop
 
     if (inval) begin
       for (int n = 0; n < 2; n++) begin
+        loop_d[n].body   = 1'b0;
+        saved_d[n].body  = 1'b0;
+        middle_d[n].body = 1'b0;
+      end
+    end
+
+    if (creg_inval) begin
+      for (int n = 0; n < 2; n++) begin
         loop_d[n].started   = 1'b0;
-        loop_d[n].body      = 1'b0;
         saved_d[n].started  = 1'b0;
-        saved_d[n].body     = 1'b0;
         middle_d[n].started = 1'b0;
-        middle_d[n].body    = 1'b0;
       end
     end
 
@@ -682,7 +729,8 @@ module sy_fetch_loop
 
   assign known = {loop_q[1].known, loop_q[0].known};
 
-  `SY_ASSERT_KNOWN(state_known, {slot_q, pend_count_q, hold_q, move_flight_q, stream_line_q})
+  `SY_ASSERT_KNOWN(state_known, {slot_q, pend_count_q, hold_q, move_flight_q, stream_line_q,
+                                 capture_off_q})
   `SY_ASSERT(pointer_in_range, slot_q <= SP_W'(LOOP_SLOTS))
   `SY_ASSERT(slot_from_two, cur_slot == (slot_zero ? SP_W'(0) : slot_q))
   `SY_ASSERT(at_most_two_pending, pend_count_q[0] != 2'd3 && pend_count_q[1] != 2'd3)
@@ -695,6 +743,7 @@ module sy_fetch_loop
   `SY_COVER(exit_through_trace, tail_q && buffered_i && emit_i)
   `SY_COVER(end_move_keeps_body, end_moved && (loop_q[0].started || loop_q[1].started))
   `SY_COVER(end_move_before_mark, creg_inval && commit_i.creg inside {CR_LE0, CR_LE1})
+  `SY_COVER(dma_release_counts_on, emit_i && in_region && capture_off_q && slot_free)
   `SY_COVER(dma_write_keeps_body,
             dma_write_i && !dma_inval && (loop_q[0].started || loop_q[1].started))
 `endif

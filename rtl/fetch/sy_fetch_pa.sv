@@ -182,6 +182,7 @@ module sy_fetch_pa
   logic [LOOP_SLOT_W-1:0]           peek_slot;
   logic                             lb_hit;
   logic                             inval;
+  logic                             capture_off;
   logic [            1:0]           loop_region;
   logic [            1:0]           loop_pending;
   logic                             lb_dma_hit;
@@ -421,6 +422,7 @@ module sy_fetch_pa
       .settled_o      (settled_o),
       .pending_o      (loop_pending),
       .inval_o        (inval),
+      .capture_off_o  (capture_off),
       .follow_ok_o    (follow_ok_o),
       .follow_ret_ok_o(follow_ret_ok_o),
       .follow_end_o   (follow_end_o),
@@ -505,7 +507,7 @@ module sy_fetch_pa
   logic resteer_d;
 
   assign stale = fifo_first_ok && |(loop_region & (line_stale | (crosses ? next_stale : 2'b00)));
-  assign stale_capture = in_region && !lb_hit && stale;
+  assign stale_capture = in_region && !lb_hit && !capture_off && stale;
   assign stale_exempt = dly_q != 2'd0 || after_shadow_q;
   assign stale_hold = stale_capture && !stale_exempt && !retry_q;
   assign drain_hold = drain_q && !stale_exempt;
@@ -573,7 +575,7 @@ module sy_fetch_pa
                 !(late_commit && remaining == 2'd1) && !late_pc_q &&
                 !stale_refetch;
   assign overflow = in_region && !lb_hit && !slot_free;
-  assign capture = emit && in_region && !lb_hit && slot_free && !stale;
+  assign capture = emit && in_region && !lb_hit && slot_free && !stale && !capture_off;
   assign pc_after = ((eff_left == 2'd1) ? eff_target : back ? back_pc : seq_pc) & PC_MASK;
 
   always_comb begin
