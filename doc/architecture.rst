@@ -223,6 +223,16 @@ after a DMA write granted while the setup of a live loop is in flight.
 That drops every marked copy before a later pass can find it. The branch
 commit rule does not look at marks.
 
+A DMA write that invalidates the loop buffer (interface, section Where
+requests meet) drops the captured packets but keeps the capture pointer and
+the loops that have started. The loop-overflow count therefore still runs
+from the setup, and the 33rd packet of the first pass faults as it would
+without the write (``loop_overflow_dma``, ``make test``). Until the next
+back-edge the body packets move the pointer without being captured, because
+the fetch buffer may still hold copies read before the write. The next pass
+fills the empty slots. A fall-through out of every body, a flush, a setup and
+a move to LC, LS or LE end this window early.
+
 Interrupt entry
 ---------------
 
