@@ -507,7 +507,7 @@ module sy_fetch_pa
   logic resteer_d;
 
   assign stale = fifo_first_ok && |(loop_region & (line_stale | (crosses ? next_stale : 2'b00)));
-  assign stale_capture = in_region && !lb_hit && !capture_off && stale;
+  assign stale_capture = in_region && !lb_hit && stale;
   assign stale_exempt = dly_q != 2'd0 || after_shadow_q;
   assign stale_hold = stale_capture && !stale_exempt && !retry_q;
   assign drain_hold = drain_q && !stale_exempt;
