@@ -182,6 +182,7 @@ module sy_fetch_pa
   logic [LOOP_SLOT_W-1:0]           peek_slot;
   logic                             lb_hit;
   logic                             inval;
+  logic                             capture_off;
   logic [            1:0]           loop_region;
   logic [            1:0]           loop_pending;
   logic                             lb_dma_hit;
@@ -421,6 +422,7 @@ module sy_fetch_pa
       .settled_o      (settled_o),
       .pending_o      (loop_pending),
       .inval_o        (inval),
+      .capture_off_o  (capture_off),
       .follow_ok_o    (follow_ok_o),
       .follow_ret_ok_o(follow_ret_ok_o),
       .follow_end_o   (follow_end_o),
@@ -573,7 +575,7 @@ module sy_fetch_pa
                 !(late_commit && remaining == 2'd1) && !late_pc_q &&
                 !stale_refetch;
   assign overflow = in_region && !lb_hit && !slot_free;
-  assign capture = emit && in_region && !lb_hit && slot_free && !stale;
+  assign capture = emit && in_region && !lb_hit && slot_free && !stale && !capture_off;
   assign pc_after = ((eff_left == 2'd1) ? eff_target : back ? back_pc : seq_pc) & PC_MASK;
 
   always_comb begin
