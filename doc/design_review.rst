@@ -163,3 +163,13 @@ that covers it, or says that none exists yet.
      - high
      - Each bank of a vector beat is granted on its own under the rules of that bank, and the beat completes with its last bank. A beat waits at most 3 cycles after the last cycle in which a scalar request asked for one of its banks.
      - ``vls_dma_partial`` (unaligned vector loads against a stream of one partial beat a cycle), the vbank tasks of ``make formal``, and the bank-bound checker in every simulation
+   * - 30
+     - Proposed change: a DMA release of the loop buffer keeps the capture pointer so that the overflow count runs on. The count follows the packets in the order they run, so a body that branches back inside itself counts a packet twice, and one that skips packets counts too few, with or without a DMA write. A 24-packet body that revisits 22 packets takes the loop-overflow exception without cause.
+     - medium
+     - Not fixed. The count needs each packet compared against the held packets, or a counted bit per slot, and is listed as a known issue.
+     - ``loop_overflow_revisit``, ``loop_overflow_branch``, ``loop_overflow_dma_gap``, ``loop_overflow_dma_revisit`` (all listed as known issues)
+   * - 31
+     - Proposed change, as case 30: body packets after the release move the pointer but are not captured until the next back-edge. That window outlives the loop it was opened in, so a loop armed again by a move to LC0, or to LE0 and LC0, skips the refetch of a written line.
+     - medium
+     - The window also ends at a fall-through out of every body, a flush, and a setup or loop-register move that leaves the front end or commits.
+     - ``loop_rearm_dma_new``, ``loop_overflow_dma_later``, ``loop_overflow_dma_sweep``, ``loop_overflow_dma_nested``, ``loop_overflow_setup_dma``, ``loop_overflow_dma``
