@@ -17,6 +17,11 @@ def main():
     )
     parser.add_argument("id")
     parser.add_argument("--work-dir", type=Path, default=ROOT / "build" / "prove")
+    parser.add_argument("--part", action="append", default=[],
+                        help="run only this part of a proof in parts (may be repeated)")
+    parser.add_argument("--config", type=Path,
+                        help="reset-proof configuration to use instead of reset/<id>.ini, for example to check that a "
+                        "weakened one fails")
     args = parser.parse_args()
 
     rows = {row["id"]: row for row in csv.DictReader(run.TABLE.open(newline=""), delimiter="\t")}
@@ -29,7 +34,11 @@ def main():
     archive = subprocess.run(["git", "-C", str(ROOT), "archive", "HEAD", "rtl"],
                              capture_output=True, check=True).stdout
     subprocess.run(["tar", "-x", "-C", str(folder)], input=archive, check=True)
-    result = run.prove(rows[args.id], folder / "proof", folder / "rtl")
+    config = args.config.resolve() if args.config else None
+    result = run.prove(rows[args.id], folder / "proof", folder / "rtl", config, tuple(args.part))
+    parts = folder / "proof" / "parts.log"
+    if parts.is_file():
+        print(parts.read_text(), end="")
     print(f"{args.id}: {result} (see {folder / 'proof'})")
     sys.exit(0 if result == "equivalent" else 1)
 

@@ -168,7 +168,7 @@ def prove_property(folder, design, reads, timeout):
     return result is not None and result.returncode == 0 and "DONE (PASS, rc=0)" in result.stdout
 
 
-def prove_part(folder, design, config_dir, timeout):
+def prove_part(folder, design, config_dir, timeout, in_parts=False):
     top = design["top"]
     files = design["files"].split()
     mode = design.get("mode", "induction")
@@ -198,9 +198,10 @@ def prove_part(folder, design, config_dir, timeout):
         reads[0] = reads[0].replace(f"rename {top} gold\n", "")
         return prove_property(folder, design, reads, timeout)
 
-    # A part with a register list pairs every register by name, so no flop may
-    # be merged into a memory read port, where it would lose its name.
-    memory = "memory -nomap -nordff" if registers else "memory -nomap"
+    # A part of a proof in parts pairs every register by name, so no flop may
+    # be merged into a memory read port, where it would lose its name and
+    # start free on each side.
+    memory = "memory -nomap -nordff" if registers or in_parts else "memory -nomap"
     script = "".join(reads) + (
         f"proc\n{memory}\nmemory_map\nopt_clean\n"
         "miter -equiv -flatten -make_outputs -ignore_gold_x gold gate miter\n"
@@ -239,26 +240,39 @@ def prove_part(folder, design, config_dir, timeout):
     return "successful proof by k-induction" in result.stdout
 
 
-def prove(folder, config_path, timeout):
-    """Run the reset proof in folder, which holds gold/ and gate/ copies of rtl/."""
+def prove(folder, config_path, timeout, only=()):
+    """Run the reset proof in folder, which holds gold/ and gate/ copies of rtl/.
+    With only, run just the named parts of a proof in parts."""
     config = configparser.ConfigParser()
     config.read(config_path)
     config_dir = Path(config_path).parent
     parts = [name for name in config.sections() if name == "design" or name.startswith("design ")]
-    if parts == ["design"]:
+    if parts == ["design"] and not only:
         return prove_part(folder, config["design"], config_dir, timeout)
     if not parts or "design" in parts:
         return False
+    names = [name.split(None, 1)[1] for name in parts]
+    if set(only) - set(names):
+        return False
 
     # A proof in several parts passes only if every part passes, and all of
-    # them share the time limit of the row.
+    # them share the time limit of the row. Each part's result and wall time
+    # go to parts.log.
     deadline = time.monotonic() + timeout
-    for name in parts:
-        part = folder / name.split(None, 1)[1]
+    log = folder / "parts.log"
+    log.write_text("")
+    for name in names:
+        if only and name not in only:
+            continue
+        part = folder / name
         part.mkdir()
         for side in ("gold", "gate"):
             (part / side).symlink_to(folder / side)
-        left = deadline - time.monotonic()
-        if left <= 0 or not prove_part(part, config[name], config_dir, left):
+        begin = time.monotonic()
+        left = deadline - begin
+        passed = left > 0 and prove_part(part, config["design " + name], config_dir, left, True)
+        with log.open("a") as stream:
+            stream.write(f"{name}\t{'pass' if passed else 'fail'}\t{time.monotonic() - begin:.0f} s\n")
+        if not passed:
             return False
     return True

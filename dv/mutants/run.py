@@ -46,10 +46,14 @@ def apply(row, rtl_copy):
     return True
 
 
-def prove(row, folder, clean):
+def prove(row, folder, clean, reset_config=None, parts=()):
     """Prove a row equivalent to the clean RTL with eqy, or from reset, by the row's configuration."""
+    # A reset configuration given by the caller takes the place of the row's.
     config = EQY_DIR / f"{row['id']}.eqy"
-    reset_config = RESET_DIR / f"{row['id']}.ini"
+    if reset_config is not None:
+        config = Path(os.devnull)
+    else:
+        reset_config = RESET_DIR / f"{row['id']}.ini"
     if not config.is_file() and not reset_config.is_file():
         return "no-proof"
     shutil.rmtree(folder, ignore_errors=True)
@@ -59,7 +63,7 @@ def prove(row, folder, clean):
     if not apply(row, folder / "gate"):
         return "line-gone"
     if not config.is_file():
-        return "equivalent" if reset_proof.prove(folder, reset_config, PROOF_TIMEOUT) else "unproved"
+        return "equivalent" if reset_proof.prove(folder, reset_config, PROOF_TIMEOUT, parts) else "unproved"
     shutil.copy(config, folder / "proof.eqy")
     log = folder / "eqy.log"
     with log.open("w") as stream:
