@@ -168,6 +168,25 @@ def prove_property(folder, design, reads, timeout):
     return result is not None and result.returncode == 0 and "DONE (PASS, rc=0)" in result.stdout
 
 
+def prove_matched(folder, design, reads, timeout):
+    """Prove that the two sides keep every pair of equally named signals equal
+    from any state in which the register pairs are equal. Both sides reset
+    alike, so this holds from reset as well. Logic behind equal registers is
+    merged by structure, so a wide multiplier costs no solver time."""
+    unmatched = design.get("unmatched", "").split()
+    (folder / "unmatched.txt").write_text("".join(f"{name}\n" for name in unmatched))
+    depth = design.getint("depth", 1)
+    script = "".join(reads) + (
+        "proc\nmemory -nomap -nordff\nmemory_map\nsetattr -mod -set keep_hierarchy 0 *\n"
+        "flatten -nocleanup gold gate\nopt_clean\nasync2sync\n"
+        "equiv_make -blacklist unmatched.txt gold gate equiv\nhierarchy -top equiv\n"
+        f"equiv_struct\nequiv_simple -seq {depth}\nequiv_induct -seq {depth}\nequiv_status -assert\n"
+    )
+    if not yosys(script, folder, "equiv.log", timeout):
+        return False
+    return "Equivalence successfully proven!" in (folder / "equiv.log").read_text()
+
+
 def prove_part(folder, design, config_dir, timeout, in_parts=False):
     top = design["top"]
     files = design["files"].split()
@@ -197,6 +216,8 @@ def prove_part(folder, design, config_dir, timeout, in_parts=False):
     if mode == "property":
         reads[0] = reads[0].replace(f"rename {top} gold\n", "")
         return prove_property(folder, design, reads, timeout)
+    if mode == "matched":
+        return prove_matched(folder, design, reads, timeout)
 
     # A part of a proof in parts pairs every register by name, so no flop may
     # be merged into a memory read port, where it would lose its name and
