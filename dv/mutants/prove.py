@@ -39,8 +39,11 @@ def main():
     parts = folder / "proof" / "parts.log"
     if parts.is_file():
         print(parts.read_text(), end="")
+    # A run of some parts only never reports the row as proved.
+    if args.part and result == "equivalent":
+        result = "parts pass: " + " ".join(args.part)
     print(f"{args.id}: {result} (see {folder / 'proof'})")
-    sys.exit(0 if result == "equivalent" else 1)
+    sys.exit(0 if result == "equivalent" or result.startswith("parts pass") else 1)
 
 
 if __name__ == "__main__":
