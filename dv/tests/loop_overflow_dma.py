@@ -8,30 +8,34 @@ WRITTEN = (4, 30)            # body packet whose line is written: captured alrea
 
 
 def build(params):
+    # The DMA rewrites a line of the body with its own words during the
+    # first pass. The write drops the loop buffer, but the 33rd distinct
+    # packet of the pass must still raise the loop-overflow exception.
+    return overflow_case(params, 'over', BODY, TRIGGERS, WRITTEN)
+
+
+def overflow_case(params, prefix, body, triggers, written_packets, overflow=32):
     prog = program(params)
     line = line_bytes(params)
     skipping_handler(prog, params)
     rewrites = []
     blocks = []
 
-    # The DMA rewrites a line of the body with its own words during the
-    # first pass. The write drops the loop buffer, but the 33rd distinct
-    # packet of the pass must still raise the loop-overflow exception.
-    for trigger in TRIGGERS:
-        for written in WRITTEN:
-            name = f'over_{trigger}_{written}'
+    for trigger in triggers:
+        for written in written_packets:
+            name = f'{prefix}_{trigger}_{written}'
             emit(prog, isa.Ref(lambda address, labels, name=name:
                                isa.movk(29, labels[f'{name}_after']), f'movk {name}'))
             align(prog)
-            emit(prog, isa.loopi(0, f'{name}_0', f'{name}_{BODY - 1}', 2))
+            emit(prog, isa.loopi(0, f'{name}_0', f'{name}_{body - 1}', 2))
             nops(prog, 2)
-            for k in range(BODY):
+            for k in range(body):
                 prog.label(f'{name}_{k}')
                 emit(prog, isa.addi(1 + k % 4, 1 + k % 4, 1))
             prog.label(f'{name}_after')
             emit(prog, isa.mvc_from(6, 'lc0'))
             rewrites.append((f'{name}_{trigger}', f'{name}_{written}'))
-            blocks.append(f'{name}_32')
+            blocks.append(f'{name}_{overflow}')
     finish(prog)
 
     labels = prog.labels
