@@ -252,6 +252,21 @@ def rewrite_count_problems(case_dir, expected):
     return []
 
 
+def armed_after_rewrite_problems(case_dir, labels, blocks):
+    """Problems of a run whose blocks (trigger, patched, armed) must each arm
+    their loop after the ITCM rewrite of that block has ended."""
+    problems = rewrite_count_problems(case_dir, len(blocks))
+    ends = [int(text.split()[-1]) for text in sim_lines(case_dir, 'tb control: ITCM rewrite')]
+    commits = {}
+    for cycle, kind, _, pc in trace(case_dir):
+        if kind == 'commit':
+            commits.setdefault(pc, cycle)
+    for (_, _, armed), end in zip(blocks, ends):
+        if commits.get(labels[armed], 0) <= end:
+            problems.append(f'{armed} committed before the rewrite ended in cycle {end}')
+    return problems
+
+
 def trace(case_dir):
     """(cycle, kind, value, pc) of the commits, takes and exceptions that +commit_trace prints.
 

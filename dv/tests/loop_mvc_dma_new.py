@@ -1,6 +1,6 @@
 from dv.model import isa
-from dv.tests.common import Case, align, emit, finish, itcm_old_arg, itcm_rewrite_arg, \
-    line_bytes, nops, program, rewrite_count_problems, sim_lines, trace
+from dv.tests.common import Case, align, armed_after_rewrite_problems, emit, finish, itcm_old_arg, \
+    itcm_rewrite_arg, line_bytes, nops, program
 from dv.tests.loop_setup_dma_new import BODY, COUNT, NEW_STEP, OLD_STEP, WAIT
 
 
@@ -52,15 +52,6 @@ def build(params):
                                for trigger, patched, _ in blocks)
 
     def sim_check(case_dir, result, params):
-        problems = rewrite_count_problems(case_dir, len(blocks))
-        ends = [int(text.split()[-1]) for text in sim_lines(case_dir, 'tb control: ITCM rewrite')]
-        commits = {}
-        for cycle, kind, _, pc in trace(case_dir):
-            if kind == 'commit':
-                commits.setdefault(pc, cycle)
-        for (_, _, armed), end in zip(blocks, ends):
-            if commits.get(labels[armed], 0) <= end:
-                problems.append(f'{armed} committed before the rewrite ended in cycle {end}')
-        return problems
+        return armed_after_rewrite_problems(case_dir, labels, blocks)
 
     return Case(prog, sim_check=sim_check, plusargs=[old, rewrite, '+commit_trace'])

@@ -1,6 +1,6 @@
 from dv.model import isa
-from dv.tests.common import Case, align, const, emit, finish, itcm_old_arg, itcm_rewrite_arg, \
-    line_bytes, nops, program, rewrite_count_problems, sim_lines, trace
+from dv.tests.common import Case, align, armed_after_rewrite_problems, const, emit, finish, \
+    itcm_old_arg, itcm_rewrite_arg, line_bytes, nops, program
 
 BODY = 6
 COUNT = 8
@@ -79,15 +79,6 @@ def build(params):
     # The setup must commit after the write response, or the block tests
     # nothing the interface promises.
     def sim_check(case_dir, result, params):
-        problems = rewrite_count_problems(case_dir, len(blocks))
-        ends = [int(text.split()[-1]) for text in sim_lines(case_dir, 'tb control: ITCM rewrite')]
-        commits = {}
-        for cycle, kind, _, pc in trace(case_dir):
-            if kind == 'commit':
-                commits.setdefault(pc, cycle)
-        for (trigger, _, setup), end in zip(blocks, ends):
-            if commits.get(labels[setup], 0) <= end:
-                problems.append(f'{setup} committed before the rewrite ended in cycle {end}')
-        return problems
+        return armed_after_rewrite_problems(case_dir, labels, blocks)
 
     return Case(prog, sim_check=sim_check, plusargs=[old, rewrite, '+commit_trace'])
