@@ -308,7 +308,10 @@ port depends on them.
    * - Signal
      - Contents
    * - ``trc_commit``
-     - valid, sequence tag and address of the packet committed this cycle
+     - valid, sequence tag and address of the packet committed this cycle, and
+       its op words as they left packet assembly (``trc_commit_ops``, ``ISSUE_W``
+       words, op ``k`` of the packet in word ``k``, words past the packet's
+       last op undefined)
    * - ``trc_exc``
      - valid, sequence tag, address and cause of an exception taken at the packet in EX1
    * - ``trc_irq``

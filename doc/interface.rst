@@ -362,10 +362,10 @@ Where requests meet
      - the load sees memory as before the packet
    * - slave read and write channels to the same address
      - order free; a read that starts after the write response sees the write
-   * - DMA write to an ITCM line already in the fetch buffer
-     - the fetch buffer keeps the old line until it refetches; the write invalidates the loop buffer when the buffer still holds a packet of that line, released or not, or when the line lies within a loop with a count above 0 (from the line of LS to the line after that of LE)
-   * - DMA write to an ITCM line, then a loop set up over it
-     - a loop whose setup commits after the write response never replays the old words of that line. Only its first pass can still run them, in a delay packet of a branch or the packet after that shadow, or in a packet whose line the DMA writes once more while that line is refetched. Such a packet is not kept in the loop buffer, and a later pass fetches it again. A loop armed by moves to LC, LS and LE counts as set up when the last of them commits
+   * - DMA write to ITCM words that fetch already holds
+     - fetch does not follow the write. A packet in the loop buffer runs its old words while a loop with a count above 0 covers it (from LS to LE), and a line in the fetch buffer runs its old words until the next redirect (taken branch, return, interrupt or exception entry). Any other packet runs the new words. The write never releases the loop buffer and never delays a back-edge
+   * - DMA write to ITCM words, then code run from them
+     - the new words run once every loop over them has fallen through and a redirect has followed the write response; before that each packet runs the old or the new words as above
    * - DMA write to the vector line of an interrupt that is already prioritized
      - the handler's first packet runs the old or the new words (order free), and entry is not delayed. A write whose response arrived before the interrupt was enabled is always seen
    * - DMA and fetch on one ITCM bank

@@ -598,12 +598,29 @@ address and a count. Rules:
   count becomes 0 and execution falls through. A setup writes its count to LC
   as given, so a count of 0 reads back as 0 and runs the body once. When both loops end on one packet,
   LOOP0 is handled first, and LOOP1 only when LOOP0 falls through.
-- Both bodies together must fit the 32-packet loop buffer. From a setup on,
-  every distinct packet executed at addresses from LS to LE of a loop with a
-  count above 0 is captured once. Capturing the 33rd raises the loop-overflow
-  exception on that packet. A setup, a MVC to LS or LE, and a loop falling
-  through release the captured packets that no longer lie from LS to LE of
-  a loop with a count above 0.
+- Both bodies together must fit the 32-packet loop buffer, which records
+  packets in the order they run. The start packet of a loop takes slot 0, or
+  the slot after the previous packet when it runs inside the body of the
+  other loop while that loop has a count above 0. Every later packet that runs
+  from LS to LE of a loop with a count above 0 takes the next slot, and a
+  back-edge returns to the slot of its start packet, so each pass is recorded
+  over the one before. A packet that would take a 33rd slot raises the
+  loop-overflow exception. For bodies with no taken branch inside them this
+  is their packet count, inner body once plus the outer packets around it. A
+  branch taken inside a body counts the packets as they run, so a packet run
+  twice in one pass takes two slots and a skipped packet takes none. A
+  later pass that runs other packets than the one before it reads them from
+  fetch and records them in their slots, with the same results. A setup, a
+  MVC to LS or LE, and a loop falling through release the recorded packets
+  that no longer lie from LS to LE of a loop with a count above 0.
+- Fetch does not follow DMA writes into code that it already holds. A
+  packet recorded in the loop buffer runs the words it was recorded with
+  while a loop with a count above 0 covers it, and a fetched line runs the
+  words it was read with until the next redirect (taken branch, return,
+  interrupt or exception entry). A DMA write to the ITCM never releases the
+  loop buffer and never costs a back-edge cycle. To run code that the DMA
+  has written, software lets every loop over it fall through and takes a
+  redirect after the write response.
 - A guarded setup whose guard fails changes nothing.
 - Loop state is architectural in the LC, LS and LE control registers. A
   handler that uses loops saves and restores them.

@@ -59,6 +59,7 @@ module sy_dsp
   logic                         trc_commit_valid;
   logic     [        SEQ_W-1:0] trc_commit_seq;
   logic     [         XLEN-1:0] trc_commit_pc;
+  op_t      [      ISSUE_W-1:0] trc_commit_ops;
   logic                         trc_exc_valid;
   logic     [        SEQ_W-1:0] trc_exc_seq;
   logic     [         XLEN-1:0] trc_exc_pc;
@@ -174,7 +175,8 @@ module sy_dsp
       .vec_pkt_i  (vec_pkt),
       .redirect_i (redirect),
       .ex_stall_i (ex_stall),
-      .ex_pkt_o   (ex_pkt)
+      .ex_pkt_o   (ex_pkt),
+      .trc_ops_o  (trc_commit_ops)
   );
 
   // SCALAR REGISTERS

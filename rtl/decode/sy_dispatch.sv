@@ -17,7 +17,8 @@ module sy_dispatch
     input  redirect_t  redirect_i,
     // verilator lint_on UNUSEDSIGNAL
     input  logic       ex_stall_i,
-    output dec_pkt_t   ex_pkt_o
+    output dec_pkt_t   ex_pkt_o,
+    output op_t [ISSUE_W-1:0] trc_ops_o  // op words of the packet in EX1
 );
 
   localparam int unsigned N_SRC = 2;  // program order packet and handler entry packet
@@ -435,6 +436,21 @@ module sy_dispatch
 
   assign ex_pkt_o    = ex_pkt_q;
   assign pkt_ready_o = !ex_stall_i || !ex_pkt_q.valid;
+
+  // TRACE WORDS
+  // Kept beside the EX1 register for the commit monitor only. Nothing else
+  // reads them, so synthesis removes them.
+  op_t [ISSUE_W-1:0] trc_ops_q;
+
+  always_ff @(posedge clk_i) begin
+    if (redirect_i.valid) begin
+      trc_ops_q <= vec_pkt_i.ops[ISSUE_W-1:0];
+    end else if (!ex_stall_i) begin
+      trc_ops_q <= pkt_i.ops[ISSUE_W-1:0];
+    end
+  end
+
+  assign trc_ops_o = trc_ops_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
