@@ -363,11 +363,11 @@ Where requests meet
    * - slave read and write channels to the same address
      - order free; a read that starts after the write response sees the write
    * - DMA write to ITCM words that fetch already holds
-     - fetch does not follow the write. A packet in the loop buffer runs its old words while a loop with a count above 0 covers it (from LS to LE), and a line in the fetch buffer runs its old words until the next redirect (taken branch, return, interrupt or exception entry). Any other packet runs the new words. The write never releases the loop buffer and never delays a back-edge
+     - fetch does not follow the write. A packet that a pass reaches at the loop-buffer slot where it was recorded runs its old words while a live loop covers it (from LS to LE). A line in the fetch buffer, or a released slot read at a loop exit, runs its old words until the next redirect (taken branch, return, interrupt or exception entry, leaving a halt). Any other packet runs the new words. Each 128-bit ITCM word is old or new on its own. The write never releases the loop buffer and never delays a back-edge
    * - DMA write to ITCM words, then code run from them
-     - the new words run once every loop over them has fallen through and a redirect has followed the write response; before that each packet runs the old or the new words as above
+     - the new words run once every loop over them has fallen through or had its count written to 0 and a redirect has followed the write response
    * - DMA write to the vector line of an interrupt that is already prioritized
-     - the handler's first packet runs the old or the new words (order free), and entry is not delayed. A write whose response arrived before the interrupt was enabled is always seen
+     - every packet of the vector line, up to the first redirect after entry, runs the old or the new words of each 128-bit word (order free), and entry is not delayed. A write whose response arrived before the interrupt was enabled is always seen
    * - DMA and fetch on one ITCM bank
      - they alternate; the DMA is proved to wait at most 2 cycles and a fetch at most 3
    * - interrupt and exception in the same cycle

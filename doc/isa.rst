@@ -591,36 +591,52 @@ LOOP0 (inner) and LOOP1 (outer) each hold a start address, an end packet
 address and a count. Rules:
 
 - The end packet must be at least 3 packets after the setup packet in
-  execution order. A MVC to a loop register must also come at least 3 packets
-  before the end packet it affects.
+  execution order. A MVC to LC or LE must also come at least 3 packets
+  before the end packet it affects, and a MVC to LS at least 4 packets
+  before it, because the new start address is read in EX1 and reaches the
+  ITCM request a cycle later. The model flags a shorter distance.
 - When the end packet executes with count above 1, the count drops by one and
   the next packet is the start packet, with no bubble. With count 1 or 0 the
   count becomes 0 and execution falls through. A setup writes its count to LC
   as given, so a count of 0 reads back as 0 and runs the body once. When both loops end on one packet,
   LOOP0 is handled first, and LOOP1 only when LOOP0 falls through.
 - Both bodies together must fit the 32-packet loop buffer, which records
-  packets in the order they run. The start packet of a loop takes slot 0, or
-  the slot after the previous packet when it runs inside the body of the
-  other loop while that loop has a count above 0. Every later packet that runs
-  from LS to LE of a loop with a count above 0 takes the next slot, and a
-  back-edge returns to the slot of its start packet, so each pass is recorded
-  over the one before. A packet that would take a 33rd slot raises the
-  loop-overflow exception. For bodies with no taken branch inside them this
-  is their packet count, inner body once plus the outer packets around it. A
-  branch taken inside a body counts the packets as they run, so a packet run
-  twice in one pass takes two slots and a skipped packet takes none. A
-  later pass that runs other packets than the one before it reads them from
-  fetch and records them in their slots, with the same results. A setup, a
-  MVC to LS or LE, and a loop falling through release the recorded packets
-  that no longer lie from LS to LE of a loop with a count above 0.
+  packets in the order they run. A loop is live from its setup while its
+  count is above 0, and a loop set up with count 0 is live for its single
+  pass. The start packet of a loop takes slot 0, or the slot after the
+  previous packet when it runs inside the body of the other live loop. Every
+  later packet that runs from LS to LE of a live loop takes the next slot,
+  and a back-edge returns to the slot of its start packet, so each pass is
+  recorded over the one before. A packet that would take the 33rd slot of a
+  pass raises the loop-overflow exception. For bodies with no taken branch
+  inside them this is their packet count, inner body once plus the outer
+  packets around it. A branch taken inside a body counts the packets as they
+  run, so a packet run twice in one pass takes two slots and a skipped
+  packet takes none. A later pass that runs other packets than the one
+  before it reads them from fetch and records them in their slots, with the
+  same results.
+- After a return (RETI, RETN or RETE) into the body of a live loop, and
+  after a MVC to LS commits, the pass records nothing and raises no loop
+  overflow until the next back-edge of the outermost live loop, where
+  recording and counting start again from that loop's start slot. Such a
+  pass still has zero-cycle back-edges. A legal program therefore never
+  faults, and an interrupt can move an overflow at most one outer pass
+  later.
+- A setup, a MVC to LS or LE, and a loop whose count becomes 0 (by falling
+  through or by a MVC to LC) release the recorded packets that no longer lie
+  from LS to LE of a live loop.
 - Fetch does not follow DMA writes into code that it already holds. A
-  packet recorded in the loop buffer runs the words it was recorded with
-  while a loop with a count above 0 covers it, and a fetched line runs the
-  words it was read with until the next redirect (taken branch, return,
-  interrupt or exception entry). A DMA write to the ITCM never releases the
-  loop buffer and never costs a back-edge cycle. To run code that the DMA
-  has written, software lets every loop over it fall through and takes a
-  redirect after the write response.
+  packet runs the words it was recorded with when a pass reaches it at the
+  slot where it was recorded while a live loop covers it. Every other packet
+  comes from fetch, and a fetched line, or a released slot that the exit
+  after an earlier LE reads, runs the words it was read with until the next
+  redirect. Redirects are taken branches, returns, interrupt and exception
+  entry, and leaving a halt (resume or step). The rule holds for each
+  128-bit ITCM word on its own, so a packet that runs while its words are
+  written may mix old and new ops. A DMA write to the ITCM never releases
+  the loop buffer and never costs a back-edge cycle. To run code that the
+  DMA has written, software lets every loop over it fall through or writes
+  its count to 0, and takes a redirect after the write response.
 - A guarded setup whose guard fails changes nothing.
 - Loop state is architectural in the LC, LS and LE control registers. A
   handler that uses loops saves and restores them.
@@ -685,7 +701,7 @@ The PC wraps modulo ``ITCM_BYTES``.
      - SLVERR or DECERR on the AXI master
    * - 5
      - loop overflow
-     - the 33rd packet captured into the loop buffer
+     - a packet that would take the 33rd slot of a pass in the loop buffer
    * - 15
      - double fault
      - an exception with exception active set (halts)
