@@ -16,10 +16,18 @@ set data_inputs [all_inputs -no_clocks]
 # against hold at the inputs and setup at the outputs, and the large DTCM has
 # some 500 ps of it. A block without registers has no tree and counts from
 # clk_i.
-set reference_pins [all_registers -edge_triggered -clock_pins]
+#
+# The reference is the register clock pin whose full name sorts first. The
+# names come from the RTL and are the same in synthesis and at every step of
+# the layout, while the order in which a tool lists its netlist is not. The
+# tree is built after this file is read, so no choice made here can follow the
+# latency of a pin.
+set reference_pins [lsort -dictionary [lmap pin [all_registers -edge_triggered -clock_pins] {
+  get_full_name $pin
+}]]
 set reference {}
 if {[llength $reference_pins] > 0} {
-  set reference [list -reference_pin [lindex $reference_pins 0]]
+  set reference [list -reference_pin [get_pins [lindex $reference_pins 0]]]
 }
 
 set_input_delay -clock clk {*}$reference -max $input_max $data_inputs
