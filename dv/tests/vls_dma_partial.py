@@ -10,6 +10,10 @@ PASSES = 100
 STROBES = 0x1001
 
 
+# A run on the large build is three times as long as on the small one because
+# the testbench loads the images and reads the whole DTCM back through the DMA
+# port, one beat a cycle. The program itself takes 1,100 to 1,300 cycles on
+# every build.
 def build(params):
     prog = program(params)
     vbytes = params['vlen'] // 8
