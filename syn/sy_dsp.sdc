@@ -14,20 +14,24 @@ set data_inputs [all_inputs -no_clocks]
 # block and follow its tree latency at each corner. Counted from clk_i, a unit
 # laid out alone sees its whole tree latency as skew on every port path,
 # against hold at the inputs and setup at the outputs, and the large DTCM has
-# some 500 ps of it. A block without registers has no tree and counts from
-# clk_i.
+# some 500 ps of it.
 #
-# The reference is the register clock pin whose full name sorts first. The
-# names come from the RTL and are the same in synthesis and at every step of
-# the layout, while the order in which a tool lists its netlist is not. The
-# tree is built after this file is read, so no choice made here can follow the
-# latency of a pin.
-set reference_pins [lsort -dictionary [lmap pin [all_registers -edge_triggered -clock_pins] {
-  get_full_name $pin
-}]]
+# The reference stands for the median insertion delay of the tree, which does
+# not exist yet when this file is read. It is the flip-flop whose clock pin
+# sorts first by full name. The tree reaches the RAM macros on a branch of its
+# own, far earlier than the flip-flops, while the flip-flops make up nearly
+# every sink and lie close together, so any of them is near the median. The
+# name keeps the choice apart from the order in which a tool lists its
+# netlist. A block without flip-flops counts from clk_i.
+set flop_pins {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  if {![get_property [get_cells -of_objects $pin] is_memory]} {
+    lappend flop_pins [get_full_name $pin]
+  }
+}
 set reference {}
-if {[llength $reference_pins] > 0} {
-  set reference [list -reference_pin [get_pins [lindex $reference_pins 0]]]
+if {[llength $flop_pins] > 0} {
+  set reference [list -reference_pin [get_pins [lindex [lsort -dictionary $flop_pins] 0]]]
 }
 
 set_input_delay -clock clk {*}$reference -max $input_max $data_inputs
