@@ -30,16 +30,26 @@ One SDC, ``syn/sy_dsp.sdc``, serves synthesis and layout of every block.
   delay of 0, so an output must be stable from the clock edge (hold) and must
   be valid 706 ps before the next edge (setup).
 - The port delays count from the arrival of ``clk_i`` at the clock pin of one
-  register of the block (``-reference_pin``, the first edge-triggered register
-  that the netlist lists). The logic beyond a port runs from registers on a
-  tree balanced with the block's own, so its edge comes with the tree latency
-  and not at ``clk_i``. Counted from ``clk_i``, a unit laid out alone would see
-  its whole tree latency as skew on every port path, which hurts hold at the
-  inputs and setup at the outputs. The reference pin follows the tree at each
-  corner, which a virtual clock with one source latency cannot do. Before the
-  clock tree step, and in synthesis, the reference pin sees the ideal clock
-  edge. A block without registers (``sy_salu``, ``sy_valu``, ``sy_vperm``,
-  ``sy_vcap``, ``sy_fetch_align``) has no tree and counts from ``clk_i``.
+  flip-flop of the block (``-reference_pin``). The logic beyond a port runs
+  from registers on a tree balanced with the block's own, so its edge comes
+  with the tree latency and not at ``clk_i``. Counted from ``clk_i``, a unit
+  laid out alone would see its whole tree latency as skew on every port path,
+  which hurts hold at the inputs and setup at the outputs. The reference pin
+  follows the tree at each corner, which a virtual clock with one source
+  latency cannot do. Before the clock tree step, and in synthesis, the
+  reference pin sees the ideal clock edge. A block without registers
+  (``sy_salu``, ``sy_valu``, ``sy_vperm``, ``sy_vcap``, ``sy_fetch_align``)
+  has no tree and counts from ``clk_i``.
+- The reference should sit at the median insertion delay of the block's tree,
+  but the SDC is read before the tree is built. It therefore takes the
+  flip-flop whose clock pin sorts first by full name, and never a RAM macro.
+  The tree reaches the macros on a branch of their own, well before the
+  flip-flops, while the flip-flops are nearly all of the sinks and lie close
+  together, so any of them is near the median (see the large ``sy_dtcm``
+  under Layout). The name makes the choice independent of the order in which
+  a tool writes its netlist. Up to ``213c6e0`` the reference was the first
+  register that the netlist listed, and on ``77ee4bb`` the first by name,
+  macros included in both.
 - The ``trc_*`` outputs of ``sy_dtcm`` and ``sy_vissue`` are false paths. They
   feed only the commit monitor of the testbench, the core leaves them open,
   and synthesis removes them at the top. Laid out alone, ``sy_dtcm`` otherwise
@@ -338,6 +348,42 @@ synthesized again on ``0081d73``.
 
 The large ``sy_vissue`` gives the same figures as before the split. The issue
 stage and the register file meet both figures at every size run.
+
+The choice of the reference pin was checked on ``611ddde`` with two runs by
+their own targets (``make build/synth/<build>/<unit>/run.ok
+SYNTH_THREADS=3``). Its RTL is that of ``213c6e0``, with the per-bank vector
+grant in ``sy_dtcm`` and the stale marks in the front end. Synthesis times
+with ideal clocks, so the reference pin does not change these figures, and
+``sy_dtcm`` gave the same reports with the reference of ``213c6e0``.
+
+.. list-table:: Runs on ``611ddde``
+   :header-rows: 1
+
+   * - Run
+     - Worst path (ideal clock)
+     - Slack (ps)
+     - Estimate (ps)
+     - Cells
+   * - large ``sy_dtcm``
+     - ``dma_rd_req_i[2]`` to ``g_bank[12].u_bank.u_ram.g_macros.g_rows.row_q[0]``
+     - -99.2
+     - 31.9
+     - 25,435
+   * - small ``sy_dsp``
+     - ``u_fetch.fb_count_q[2]`` to ``u_fetch.u_pa.u_loop.loop_q[54]``
+     - -326.4
+     - 8.3
+     - 165,560
+
+The estimate of ``sy_dtcm`` runs port to port, from ``dma_wr_req_i[7]`` to
+``v_gnt_o``, and that of the small build from ``u_dispatch.ex_pkt_q[235]``
+to ``u_scalar_rf.data_q[159]``. Both runs print only the four notes on
+``-reference_pin`` that the Tools document describes under Steps, one for
+each port delay command. The router read the SDC on the small netlist of
+this run without a warning, by hand with the libraries and LEF files of the
+layout, and took ``u_branch.count_q[0]`` as the reference, one of 24,629
+flip-flops beside 16 macros. The small build was not laid out on
+``611ddde``.
 
 The large ITCM takes sixteen ``fakeram_256x128`` and the large DTCM 64 of them
 (16 banks of 1,024 rows by 128 bits).
@@ -854,13 +900,85 @@ at its buffer limit. On ``ce7065b`` hold repair after the clock tree step
 found 63 endpoints and inserted 265 buffers. The tree of that run spans 330
 to 692 ps of latency at the slow corner, as the clock tree report gives it.
 
+The rule that picks the reference pin was checked on the large ``sy_dtcm`` by
+``make build/pnr/large/sy_dtcm/flow.ok PNR_THREADS=4`` on ``611ddde``, the
+first layout of the per-bank vector grant. The reference is
+``d_done_q[0]``, the same flip-flop that the netlist listed first, so the
+constraints that the flow writes out are the same as under the rule of
+``213c6e0``. The same target on ``77ee4bb``, where the rule still admitted the
+macros, gave the same figures.
+
+.. list-table:: Large ``sy_dtcm`` on ``611ddde``, ``make build/pnr/large/sy_dtcm/flow.ok``
+   :header-rows: 1
+
+   * - Cells
+     - Macros
+     - Area (um2)
+     - Utilization
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+     - DRC
+     - Unrouted
+     - Result
+   * - 56,986
+     - 64
+     - 96,482
+     - 46%
+     - 67.7
+     - 20.5
+     - 465.3
+     - 10.0
+     - 0
+     - 0
+     - pass
+
+The worst setup path at the slow corner runs port to port, from
+``dma_rd_req_i[1]`` to ``dma_rd_gnt_o``, and both of its port delays count
+from the reference, so it sees no skew. The worst hold endpoint at both
+corners is ``d_done_q[0]`` itself, from the DMA write request.
+
+We read the clock arrival at every register clock pin of the routed block
+with its extracted parasitics, by hand in the router, from the results of
+that target. The tree reaches the 64 macros far earlier than the
+flip-flops, and the reference lies within 8 ps of the median of all 4,830
+sinks.
+
+.. list-table:: Clock latency of the routed ``sy_dtcm`` (late arrival, ps)
+   :header-rows: 1
+
+   * - Corner
+     - Macros
+     - Flip-flops
+     - Median of all sinks
+     - Reference ``d_done_q[0]``
+   * - WC
+     - 391.6 to 487.5
+     - 692.2 to 745.0
+     - 720.1
+     - 727.1
+   * - BC
+     - 246.5 to 282.8
+     - 404.9 to 428.7
+     - 413.0
+     - 406.5
+
+Timed by hand on the same routed block with the clock pin of the first macro
+by name (``g_bank[0]``, row 0, column 0) as the reference, the block would
+miss setup by 62.5 ps at the slow corner (on ``s_rdata_o[30]``) and hold by
+278.9 ps at the slow corner and 140.4 ps at the fast one. The layout would
+have repaired against that reference, so these figures only show how far a
+macro lies from the median, not how a layout with it would end.
+
 Note that ``sy_salu`` holds no registers and is timed from port to port
 between the two 30% budgets, which leaves 941 ps. It passes with 49.8 ps of
 setup slack at the slow corner.
 
 The runs of ``fa06861`` took four threads a block on a machine whose load
 average stood between 50 and 95 on its eight cores. The runs of ``ce7065b``
-took one or two threads at a load between 40 and 65. The wall times are far
+took one or two threads at a load between 40 and 65, and the run of
+``611ddde`` four threads at a load between 35 and 75. The wall times are far
 above what a quiet machine gives, and the CPU times are the better guide.
 
 .. list-table:: Run time of each layout, from the flow's logs
@@ -899,9 +1017,9 @@ above what a quiet machine gives, and the CPU times are the better guide.
    * - large ``sy_vq``
      - 2.0
      - 2.0
-   * - large ``sy_dtcm``
-     - 45.3
-     - 19.7
+   * - large ``sy_dtcm`` (``611ddde``)
+     - 14.9
+     - 17.9
    * - large ``sy_dma_slave``
      - 0.8
      - 0.7
