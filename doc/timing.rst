@@ -971,6 +971,12 @@ miss setup by 62.5 ps at the slow corner (on ``s_rdata_o[30]``) and hold by
 have repaired against that reference, so these figures only show how far a
 macro lies from the median, not how a layout with it would end.
 
+The rule was also resolved by hand in the router on the netlists of the other
+sixteen blocks of ``make pnr`` that hold registers, small ``sy_dsp``
+included, each synthesized on ``611ddde`` by its own target. In every one it
+picks the same flip-flop as the rule of ``213c6e0``, so their constraints do
+not change, and they were not laid out again.
+
 Note that ``sy_salu`` holds no registers and is timed from port to port
 between the two 30% budgets, which leaves 941 ps. It passes with 49.8 ps of
 setup slack at the slow corner.
