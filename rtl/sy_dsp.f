@@ -40,6 +40,7 @@ mem/sy_dma_fifo.sv
 mem/sy_dma_slave.sv
 mem/sy_dtcm.sv
 mem/sy_tcm_bank.sv
+mem/sy_vlsu_expand.sv
 mem/sy_vlsu.sv
 
 ctrl/sy_ctrl.sv

@@ -49,9 +49,6 @@ module sy_vlsu
   localparam int unsigned VBYTES = VLEN / 8;
   localparam int unsigned IDX_W = $clog2(VBYTES);
   localparam int unsigned STRIPE = DTCM_BANKS * BANK_BYTES;  // bytes across all banks in one row
-  localparam int unsigned LO_W = (IDX_W > 4) ? 4 : IDX_W;  // low element-index bits of the stride product
-  localparam int unsigned LO_N = 2 ** LO_W;
-  localparam int unsigned HI_N = VBYTES / LO_N;
 
   typedef logic [VBYTES-1:0][7:0] vbytes_t;
   typedef logic [STRIPE-1:0][7:0] stripe_t;
@@ -59,9 +56,6 @@ module sy_vlsu
   // PARAMETER CHECKS
   if (2 ** IDX_W != VBYTES || VBYTES >= STRIPE) begin : g_bad_vlen
     $fatal(1, "sy_vlsu: a vector must be a power of two bytes and narrower than a bank row");
-  end
-  if (HI_N > LO_N) begin : g_bad_split
-    $fatal(1, "sy_vlsu: the stride product split covers at most 256 elements");
   end
 
   // HELPERS
@@ -184,7 +178,6 @@ module sy_vlsu
   logic                  eng_slot_q;
   logic                  eng_fill_q;
   logic [    VBYTES-1:0] eng_pend_q;
-  logic [    ADDR_W-1:0] eng_addr_q     [    VBYTES];
   logic [     POS_W-1:0] eng_pos_q      [    VBYTES];
   logic [    VBYTES-1:0] eng_sel_q;
   logic [DTCM_BANKS-1:0] eng_req_q;
@@ -203,77 +196,46 @@ module sy_vlsu
   logic [     N_VLS-1:0] slot_done;
 
   // STRIDED ADDRESS EXPANSION
-  // Byte j of the vector sits at base + (j >> e) * stride + (j mod 2^e). Each
-  // slot forms its 2^LO_W small multiples and its high bases (base, byte offset
-  // and the high part of the product), and from them the whole address set by
-  // its own size. The slot choice waits for the decode, so it only selects
-  // finished addresses.
-  localparam int unsigned OFFSETS = 4;  // byte offsets within a word
-
-  logic              chain_ready;
-  logic              issue_slot;
-  logic              issue_strided;
-  logic              expand_slot;
-  logic [ADDR_W-1:0] slot_addr     [  N_VLS] [ VBYTES];
-  logic [ADDR_W-1:0] byte_addr     [ VBYTES];
-
   // The expansion works on the first strided op at issue, or on the second
   // strided op of the packet in V1 while the first one runs. The choice comes
   // from flops, so the bank grant never reaches the expansion.
-  logic [N_VLS-1:0] live_strided;
+  logic                  chain_ready;
+  logic                  issue_slot;
+  logic                  issue_strided;
+  logic                  expand_slot;
+  logic [     N_VLS-1:0] live_strided;
+  logic [    ADDR_W-1:0] expand_base    [     N_VLS];
+  logic [    ADDR_W-1:0] expand_stride  [     N_VLS];
+  logic [           1:0] expand_size    [     N_VLS];
+  logic [     POS_W-1:0] expand_pos     [    VBYTES];
+  logic [     ROW_W-1:0] expand_row     [    VBYTES];
 
   assign live_strided  = is_live & is_strided;
   assign issue_strided = live_strided != '0;
   assign issue_slot    = live_strided[1] && (!live_strided[0] || issue_first);
   assign expand_slot   = chain_ready ? !eng_slot_q : issue_slot;
 
-  for (genvar k = 0; k < N_VLS; k++) begin : g_slot_terms
-    logic [ADDR_W-1:0] base;
-    logic [ADDR_W-1:0] stride;
-    logic [       1:0] size;
-    logic [ADDR_W-1:0] low_product[LO_N];
-    logic [ADDR_W-1:0] high_base  [OFFSETS] [HI_N];
-
-    assign base   = chain_ready ? slot_base_q[k] : op_i[k].s0[ADDR_W-1:0];
-    assign stride = chain_ready ? slot_stride_q[k] : op_i[k].s1[ADDR_W-1:0];
-    assign size   = chain_ready ? slot_size_q[k] : op_i[k].op.body[9:8];
-
-    for (genvar l = 0; l < LO_N; l++) begin : g_low
-      assign low_product[l] = ADDR_W'(l) * stride;
-    end
-
-    for (genvar o = 0; o < OFFSETS; o++) begin : g_offset
-      for (genvar h = 0; h < HI_N; h++) begin : g_high
-        assign high_base[o][h] = base + ADDR_W'(o) + ADDR_W'(h * LO_N) * stride;
-      end
-    end
-
-    for (genvar j = 0; j < VBYTES; j++) begin : g_byte_addr
-      logic [ADDR_W-1:0] byte_low;
-      logic [ADDR_W-1:0] byte_high;
-
-      always_comb begin
-        unique case (size)
-          2'd1: begin
-            byte_high = high_base[j%2][(j/2)/LO_N];
-            byte_low  = low_product[(j/2)%LO_N];
-          end
-          2'd2: begin
-            byte_high = high_base[j%4][(j/4)/LO_N];
-            byte_low  = low_product[(j/4)%LO_N];
-          end
-          default: begin
-            byte_high = high_base[0][j/LO_N];
-            byte_low  = low_product[j%LO_N];
-          end
-        endcase
-      end
-
-      assign slot_addr[k][j] = byte_high + byte_low;
-    end
+  for (genvar k = 0; k < N_VLS; k++) begin : g_expand_operands
+    assign expand_base[k]   = chain_ready ? slot_base_q[k] : op_i[k].s0[ADDR_W-1:0];
+    assign expand_stride[k] = chain_ready ? slot_stride_q[k] : op_i[k].s1[ADDR_W-1:0];
+    assign expand_size[k]   = chain_ready ? slot_size_q[k] : op_i[k].op.body[9:8];
   end
 
-  assign byte_addr = slot_addr[expand_slot];
+  sy_vlsu_expand #(
+      .VBYTES(VBYTES),
+      .ADDR_W(ADDR_W),
+      .POS_W (POS_W)
+  ) u_expand (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .load_i  (eng_free),
+      .slot_i  (expand_slot),
+      .base_i  (expand_base),
+      .stride_i(expand_stride),
+      .size_i  (expand_size),
+      .pos_o   (expand_pos),
+      .row_o   (expand_row)
+  );
 
   assign issue  = issue_i && ready_o;
   assign second = !first_q;
@@ -298,9 +260,10 @@ module sy_vlsu
   // Each bank serves the row of its oldest pending byte, and every other
   // pending byte of that row goes along. The selection is made a cycle ahead
   // and registered, so the bank stage drives rows and store data from flops.
-  // It always works on the registered addresses. A new op therefore spends its
-  // first cycle in the engine on the selection alone and makes no bank access
-  // in it, because the expansion and the selection do not fit in one cycle.
+  // It always works on the expansion registers. A new op therefore spends its
+  // first cycle in the engine on the row add and the selection alone and makes
+  // no bank access in it. The bank of each byte comes straight from a register,
+  // so the row add runs beside the bank decode and the oldest-byte search.
   logic                  pick_update;
   logic [    VBYTES-1:0] pick_pend;
   logic [     SEL_W-1:0] pick_bank    [    VBYTES];
@@ -320,8 +283,8 @@ module sy_vlsu
   assign eng_last = pick_pend == '0;
 
   for (genvar j = 0; j < VBYTES; j++) begin : g_pick_byte
-    assign pick_bank[j] = eng_addr_q[j][OFF_W+:SEL_W];
-    assign pick_row[j]  = eng_addr_q[j][POS_W+:ROW_W];
+    assign pick_bank[j] = expand_pos[j][OFF_W+:SEL_W];
+    assign pick_row[j]  = expand_row[j];
     assign pick_sel[j]  = pick_pend[j] && (pick_row[j] == pick_bank_row[pick_bank[j]]);
   end
 
@@ -415,7 +378,7 @@ module sy_vlsu
   assign eng_load = chain_ready ? slot_done[eng_slot_q] : issue && issue_strided;
   assign eng_slot_d = eng_load ? expand_slot : eng_slot_q;
 
-  // The address registers take every expansion while no selection is left to
+  // The expansion registers take every expansion while no selection is left to
   // make, so their wide load enable never waits for the bank grant. The byte
   // positions of the running op are kept apart for its last cycles.
   assign eng_free = !eng_fill_q &&
@@ -475,13 +438,8 @@ module sy_vlsu
         sdata_q[k]       <= sdata_i[k];
       end
     end
-    if (eng_free) begin
-      eng_addr_q <= byte_addr;
-    end
     if (eng_fill_q) begin
-      for (int j = 0; j < VBYTES; j++) begin
-        eng_pos_q[j] <= eng_addr_q[j][POS_W-1:0];
-      end
+      eng_pos_q <= expand_pos;
     end
     if (pick_update) begin
       eng_row_q <= pick_bank_row;

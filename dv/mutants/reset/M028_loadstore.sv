@@ -35,7 +35,8 @@ module m028_loadstore
     input  logic                   v_gnt_i,
     input  logic [DTCM_BANK_W-1:0] v_rdata_i[DTCM_BANKS],
     // views of the registers loaded from the scalar fields
-    output logic [ADDR_W-1:0] view_addr_o[VLEN/8],
+    output logic [POS_W-1:0] view_byte_pos_o[VLEN/8],
+    output logic [ROW_W-1:0] view_byte_row_o[VLEN/8],
     output logic [ADDR_W-1:0] view_base_o[N_VLS],
     output logic [ADDR_W-1:0] view_stride_o[N_VLS],
     output logic [DTCM_BANKS-1:0] view_bank_o[N_VLS],
@@ -93,7 +94,8 @@ module m028_loadstore
   // PROOF VIEWS
   // Each register loaded from a scalar field is shown only while it is read,
   // and the miter compares these views like any other output.
-  assign view_addr_o = u_vlsu.eng_free ? '{default: '0} : u_vlsu.eng_addr_q;
+  assign view_byte_pos_o = u_vlsu.eng_free ? '{default: '0} : u_vlsu.expand_pos;
+  assign view_byte_row_o = u_vlsu.eng_free ? '{default: '0} : u_vlsu.expand_row;
 
   for (genvar k = 0; k < N_VLS; k++) begin : g_view
     logic pending;

@@ -9,6 +9,7 @@
 ../../../rtl/common/sy_ram_sp.sv
 ../../../rtl/mem/sy_tcm_bank.sv
 ../../../rtl/mem/sy_dtcm.sv
+../../../rtl/mem/sy_vlsu_expand.sv
 ../../../rtl/mem/sy_vlsu.sv
 ../../../rtl/mem/sy_dma_fifo.sv
 ../../../rtl/mem/sy_dma_slave.sv
