@@ -99,8 +99,6 @@ module sy_vlsu_expand
   end
 
   // SPLIT REGISTER
-  // Each byte keeps its own copy of the two row parts, so the row add of the
-  // next cycle starts from flops without fan-out.
   logic [ADDR_W-1:0] group_term[HI_N];
   logic [ADDR_W-1:0] small_term[LO_N];
 
