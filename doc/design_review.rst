@@ -173,3 +173,23 @@ that covers it, or says that none exists yet.
      - medium
      - The window also ends at a fall-through out of every body, a flush, and a setup or loop-register move that leaves the front end or commits.
      - ``loop_rearm_dma_new``, ``loop_overflow_dma_later``, ``loop_overflow_dma_sweep``, ``loop_overflow_dma_nested``, ``loop_overflow_setup_dma``, ``loop_overflow_dma``
+   * - 32
+     - Proposed change: the strided byte addresses are registered as a bank position, a carry and two row parts, and the row parts are added in the address cycle. In the small build the oldest-byte search covers only 16 bytes, so the row add (11 bits) becomes the later input of the row compare, and the plan timed only the large unit.
+     - medium
+     - Measured before the change was taken. The first form, with the row parts registered once per term, put the row add on the worst address-cycle path of the large unit (-229.0 ps by the ideal clock). The built form registers the row parts per byte and sums the position of each byte in both slots ahead of the slot choice, and its worst address-cycle path starts at a bank bit again, as before the change (-65.1 ps against -68.8 ps). In the small build whole the row add does reach the selected bytes, as the case says, and their worst slack falls from 392.7 ps to 74.0 ps by the ideal clock, still met. The same run shows its expansion endpoints worse from the queue read pointer (-92.6 ps against -13.5 ps), which is listed as a known issue.
+     - ``make build/synth/large/sy_vlsu/run.ok`` and ``make build/synth/small/sy_dsp/run.ok`` before and after the change (Timing, Synthesis); the small build was not laid out whole again
+   * - 33
+     - Proposed change, as case 32: the worked strided store (half elements from 0x4 with stride -6 on the large build) was given 2 beats ending in t+3. Every bank word it writes is partial, and the next row of banks 0 and 8 to 15 lies in the same bank, so the merge cycle holds the second beat until t+4.
+     - low
+     - The worked case was wrong and the design is not affected, because the merge cycle lies in the DTCM. The op finishes in t+4, before and after the change.
+     - No test checks the exact cycle count of a strided store, which is listed as a known issue. The lockstep run of case 34 shows the count unchanged by the split.
+   * - 34
+     - Proposed change, as case 32: every latency and bound rests on the claim that each bank request, write-back and ``ready_o`` keeps its cycle, and the planned tests see results and upper bounds only. An extra address cycle would stay under the packet bound and pass every result check.
+     - low
+     - The unit before and after the change was run in lockstep, both copies driven by the random traffic of the DTCM testbench (contiguous and strided packets of every element size and stride class, DMA and scalar contention on the banks), and every output that the DTCM or the register file reads was compared in every cycle. The run needs the previous RTL beside the new, so it was run by hand and not kept. The same comparison as a bounded proof at the drain proof size reached 3 of its 22 cycles in 25 minutes and gives no result. The expansion also asserts in every simulation that the row and position of each byte equal its full address.
+     - Lockstep with no difference over 21,049 cycles on the small build, 44,477 on the large and 28,850 on the mid-span build, of which 4,440, 15,741 and 8,575 held strided beats. The assertion ``byte_address_split`` in every test.
+   * - 35
+     - Proposed change, as case 32: the register counts of the split were given wrong for the small build and the growth as about 60% on every build.
+     - low
+     - The built form holds per byte the position, two carry bits (three terms meet below the row boundary) and two row parts: 464 bits on the small build against 256 before, 1,856 on the mid-span against 1,088, and 3,840 on the large against 2,304. Synthesis merges the row copies of one term, and the large unit holds 8,288 registers against 9,267 before the change.
+     - ``make build/synth/large/sy_vlsu/run.ok`` (register count in its results)
