@@ -339,6 +339,76 @@ synthesized again on ``0081d73``.
 The large ``sy_vissue`` gives the same figures as before the split. The issue
 stage and the register file meet both figures at every size run.
 
+The strided address expansion of the load-store unit was then split at the
+bank-row boundary across a register (``e50914f``, in ``sy_vlsu_expand``). At
+issue each byte gets its bank position and a carry, and the row parts are
+added in the address cycle. The runs below were made by their own targets on
+``213c6e0`` before the split and on ``e50914f`` after it
+(``make build/synth/large/sy_vlsu/run.ok``,
+``make build/synth/small/sy_dsp/run.ok``). The RTL of ``c054589`` differs
+from ``e50914f`` in a comment only.
+
+.. list-table:: Load-store unit before and after the address split
+   :header-rows: 1
+
+   * - Run
+     - Worst path
+     - Slack (ps)
+     - Estimate (ps)
+     - Cells
+   * - large ``sy_vlsu`` (``213c6e0``)
+     - ``op_i[3]`` to ``eng_addr_q[105][17]``
+     - -127.0
+     - 18.7
+     - 490,949
+   * - large ``sy_vlsu`` (``e50914f``)
+     - ``u_expand.pos_q[0][5]`` to ``eng_sel_q[29]``
+     - -65.1
+     - 14.0
+     - 458,589
+
+In the large unit the issue cycle now meets by the ideal clock, with 40.0 ps
+on its worst endpoint (``op_i[73]`` to ``u_expand.carry_q[75][0]``). The
+unit still misses on the strided row selection of the address cycle, from a
+bank bit through the oldest-byte search to the selected bytes. That path
+missed by 68.8 ps before the split, and its 24 failing endpoints are all
+selected-byte registers. The estimate path is the store scatter, whose logic
+did not change. Three earlier forms of the split, which were not committed,
+missed by 183.8 to 229.0 ps: per-byte element-size selects fanned out from
+the op, the slot choice put its decode ahead of the terms, and one register
+per term put the row add behind a fan-out of 27 on the selection path.
+
+.. list-table:: Load-store endpoints of the small build whole, slack by the ideal clock (ps)
+   :header-rows: 1
+
+   * - Endpoints
+     - ``213c6e0``
+     - ``e50914f``
+   * - selected bytes (``eng_sel_q``)
+     - 392.7
+     - 74.0
+   * - bank requests (``eng_req_q``)
+     - 497.8
+     - 275.8
+   * - bank rows (``eng_row_q``)
+     - 751.8
+     - 541.0
+   * - pending bytes (``eng_pend_q``)
+     - 459.9
+     - 370.5
+   * - expansion registers
+     - -13.5
+     - -92.6
+
+In the small build the row add lies on the selection path, as the design
+review expected, and the selection still meets. Its expansion endpoints now
+miss by up to 92.6 ps from the queue read pointer ``u_vq.rd_ptr_q[0]`` to
+``u_vlsu.u_expand.small_row_q[7][1]`` (78 endpoints, against one before),
+through the queue head, the stride multiples and the element-size select of
+the small multiples. The small build whole gives -252.0 ps (estimate
+57.2 ps, 165,340 cells) against -326.4 ps (estimate 8.3 ps) before, with its
+worst path elsewhere.
+
 The large ITCM takes sixteen ``fakeram_256x128`` and the large DTCM 64 of them
 (16 banks of 1,024 rows by 128 bits).
 
