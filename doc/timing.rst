@@ -1006,6 +1006,18 @@ above what a quiet machine gives, and the CPU times are the better guide.
      - 4.8
      - 4.6
 
+The load-store unit was laid out again after the address split, on
+``c054589``, by ``make build/pnr/large-v128-w32/sy_vlsu/flow.ok``. It passes
+with 40,174 cells on 4,575 um2 at 50% utilization, no DRC violation and no
+unrouted net. Setup and hold slack are 381.5 and 24.7 ps at the slow corner
+and 769.4 and 7.3 ps at the fast corner, against 217.4, 27.1, 797.5 and
+8.1 ps before the split. Its synthesis on the same commit
+(``make build/synth/large-v128-w32/sy_vlsu/run.ok``, 34,593 cells) misses by
+98.6 ps by the ideal clock from ``op_i[85]`` to
+``u_expand.small_row_q[11][4]``, the same kind of path as in the small build,
+and meets the estimate by 3.1 ps. The unit at full width (458,589 cells) was
+not laid out.
+
 Equivalence
 -----------
 
@@ -1534,6 +1546,10 @@ What was not run
   the large build whole was not synthesized on it. On ``7a127e6`` neither
   whole build and only the fetch runs named above were run, and the whole
   fetch at four slots was not laid out.
+- After the split of the strided address expansion (``e50914f``) only the
+  large ``sy_vlsu``, the small build whole and the reduced ``sy_vlsu`` were
+  synthesized, and only the reduced ``sy_vlsu`` was laid out. Neither the
+  large build whole nor ``make equiv`` ran on it.
 - The large ``sy_vlsu``, the fetch buffer and line select at eight slots, and
   the vector register file at full size have no layout in the large build.
 - No layout was checked by a DRC deck beyond the router's own checks, and no
