@@ -385,6 +385,76 @@ layout, and took ``u_branch.count_q[0]`` as the reference, one of 24,629
 flip-flops beside 16 macros. The small build was not laid out on
 ``611ddde``.
 
+The strided address expansion of the load-store unit was then split at the
+bank-row boundary across a register (``e50914f``, in ``sy_vlsu_expand``). At
+issue each byte gets its bank position and a carry, and the row parts are
+added in the address cycle. The runs below were made by their own targets on
+``213c6e0`` before the split and on ``e50914f`` after it
+(``make build/synth/large/sy_vlsu/run.ok``,
+``make build/synth/small/sy_dsp/run.ok``). The RTL of ``c054589`` differs
+from ``e50914f`` in a comment only.
+
+.. list-table:: Load-store unit before and after the address split
+   :header-rows: 1
+
+   * - Run
+     - Worst path
+     - Slack (ps)
+     - Estimate (ps)
+     - Cells
+   * - large ``sy_vlsu`` (``213c6e0``)
+     - ``op_i[3]`` to ``eng_addr_q[105][17]``
+     - -127.0
+     - 18.7
+     - 490,949
+   * - large ``sy_vlsu`` (``e50914f``)
+     - ``u_expand.pos_q[0][5]`` to ``eng_sel_q[29]``
+     - -65.1
+     - 14.0
+     - 458,589
+
+In the large unit the issue cycle now meets by the ideal clock, with 40.0 ps
+on its worst endpoint (``op_i[73]`` to ``u_expand.carry_q[75][0]``). The
+unit still misses on the strided row selection of the address cycle, from a
+bank bit through the oldest-byte search to the selected bytes. That path
+missed by 68.8 ps before the split, and its 24 failing endpoints are all
+selected-byte registers. The estimate path is the store scatter, whose logic
+did not change. Three earlier forms of the split, which were not committed,
+missed by 183.8 to 229.0 ps: per-byte element-size selects fanned out from
+the op, the slot choice put its decode ahead of the terms, and one register
+per term put the row add behind a fan-out of 27 on the selection path.
+
+.. list-table:: Load-store endpoints of the small build whole, slack by the ideal clock (ps)
+   :header-rows: 1
+
+   * - Endpoints
+     - ``213c6e0``
+     - ``e50914f``
+   * - selected bytes (``eng_sel_q``)
+     - 392.7
+     - 74.0
+   * - bank requests (``eng_req_q``)
+     - 497.8
+     - 275.8
+   * - bank rows (``eng_row_q``)
+     - 751.8
+     - 541.0
+   * - pending bytes (``eng_pend_q``)
+     - 459.9
+     - 370.5
+   * - expansion registers
+     - -13.5
+     - -92.6
+
+In the small build the row add lies on the selection path, as the design
+review expected, and the selection still meets. Its expansion endpoints now
+miss by up to 92.6 ps from the queue read pointer ``u_vq.rd_ptr_q[0]`` to
+``u_vlsu.u_expand.small_row_q[7][1]`` (78 endpoints, against one before),
+through the queue head, the stride multiples and the element-size select of
+the small multiples. The small build whole gives -252.0 ps (estimate
+57.2 ps, 165,340 cells) against -326.4 ps (estimate 8.3 ps) before, with its
+worst path elsewhere.
+
 The large ITCM takes sixteen ``fakeram_256x128`` and the large DTCM 64 of them
 (16 banks of 1,024 rows by 128 bits).
 
@@ -1060,6 +1130,18 @@ above what a quiet machine gives, and the CPU times are the better guide.
      - 4.8
      - 4.6
 
+The load-store unit was laid out again after the address split, on
+``c054589``, by ``make build/pnr/large-v128-w32/sy_vlsu/flow.ok``. It passes
+with 40,174 cells on 4,575 um2 at 50% utilization, no DRC violation and no
+unrouted net. Setup and hold slack are 381.5 and 24.7 ps at the slow corner
+and 769.4 and 7.3 ps at the fast corner, against 217.4, 27.1, 797.5 and
+8.1 ps before the split. Its synthesis on the same commit
+(``make build/synth/large-v128-w32/sy_vlsu/run.ok``, 34,593 cells) misses by
+98.6 ps by the ideal clock from ``op_i[85]`` to
+``u_expand.small_row_q[11][4]``, the same kind of path as in the small build,
+and meets the estimate by 3.1 ps. The unit at full width (458,589 cells) was
+not laid out.
+
 Equivalence
 -----------
 
@@ -1588,6 +1670,10 @@ What was not run
   the large build whole was not synthesized on it. On ``7a127e6`` neither
   whole build and only the fetch runs named above were run, and the whole
   fetch at four slots was not laid out.
+- After the split of the strided address expansion (``e50914f``) only the
+  large ``sy_vlsu``, the small build whole and the reduced ``sy_vlsu`` were
+  synthesized, and only the reduced ``sy_vlsu`` was laid out. Neither the
+  large build whole nor ``make equiv`` ran on it.
 - The large ``sy_vlsu``, the fetch buffer and line select at eight slots, and
   the vector register file at full size have no layout in the large build.
 - No layout was checked by a DRC deck beyond the router's own checks, and no
