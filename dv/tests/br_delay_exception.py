@@ -1,6 +1,6 @@
 from dv.model import isa
-from dv.tests.common import EXC_ENTRY, Case, emit, expect_words, finish, line_bytes, nops, \
-    program, retrying_handler, trace
+from dv.tests.common import EXC_ENTRY, Case, delay_fault, emit, fault_log_check, fault_operands, \
+    finish, line_bytes, program, retrying_handler, trace
 
 LOG = 0x3000
 COLLISION, MISALIGNED = 2, 3
@@ -20,28 +20,18 @@ def build(params):
     # commits.
     def case(name, kind, slot, fault):
         target = f'{name}_target'
-        emit(prog, isa.movk(12, 0x502))
-        emit(prog, isa.cmpi(3, 0, 0, 'eq'))  # p3 = 1
+        fault_operands(prog)
         emit(prog, isa.Ref(lambda address, labels: isa.movk(16, labels[target] - 8),
                            f'movk {target}'))
         emit(prog, isa.addi(16, 16, 8))
         prog.label(name)
         if kind == 'new':
-            emit(prog, isa.br(17, n=True), isa.addi(17, 16, 0))
+            branch = [isa.br(17, n=True), isa.addi(17, 16, 0)]
         elif kind == 'register':
-            emit(prog, isa.br(16))
+            branch = [isa.br(16)]
         else:
-            emit(prog, isa.b(target))
-        for position in (1, 2, 3):
-            if position == slot:
-                prog.label(f'{name}_fault')
-                emit(prog, *fault)
-            else:
-                emit(prog, isa.addi(10 + position, 10 + position, 1))
-        emit(prog, isa.addi(14, 14, 1))  # skipped
-        prog.label(target)
-        emit(prog, isa.addi(15, 15, 1))
-        nops(prog, 2)
+            branch = [isa.b(target)]
+        delay_fault(prog, name, branch, slot, fault)
         cases.append((name, slot))
 
     misaligned = [isa.ld(1, 12, 0), isa.addi(9, 9, 1)]
@@ -59,12 +49,6 @@ def build(params):
     finish(prog)
     labels = prog.labels
     entry = EXC_ENTRY * line_bytes(params)
-
-    def check(dtcm, params):
-        words = []
-        for name, cause, owed in expected:
-            words += [cause, owed, labels[f'{name}_target'], labels[f'{name}_fault']]
-        return expect_words(dtcm, LOG, words, 'ECAUSE, EBD, EBT and EPC')
 
     # The exception entry and the target after the re-arm are the next packets
     # that commit.
@@ -87,4 +71,4 @@ def build(params):
                 problems.append(f'{name}: the re-armed branch did not land on its target')
         return problems
 
-    return Case(prog, check=check, sim_check=sim_check, plusargs=['+commit_trace'])
+    return Case(prog, check=fault_log_check(prog, LOG, expected), sim_check=sim_check, plusargs=['+commit_trace'])

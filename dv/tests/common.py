@@ -112,6 +112,38 @@ def retrying_handler(prog, params, log_reg=18):
     prog.at(here)
 
 
+def fault_operands(prog):
+    """r12 = 0x502, which misaligns a word load, and p3 = 1; retrying_handler clears both."""
+    emit(prog, isa.movk(12, 0x502))
+    emit(prog, isa.cmpi(3, 0, 0, 'eq'))
+
+
+def delay_fault(prog, name, branch, slot, fault):
+    """A branch packet whose delay packet number slot (1 to 3) is fault, then a packet that the
+    branch skips and the target. Labels name_fault and name_target."""
+    emit(prog, *branch)
+    for position in (1, 2, 3):
+        if position == slot:
+            prog.label(f'{name}_fault')
+            emit(prog, *fault)
+        else:
+            emit(prog, isa.addi(10 + position, 10 + position, 1))
+    emit(prog, isa.addi(14, 14, 1))  # skipped
+    prog.label(f'{name}_target')
+    emit(prog, isa.addi(15, 15, 1))
+    nops(prog, 2)
+
+
+def fault_log_check(prog, log, expected):
+    """Check of the words that retrying_handler logs at log, for (name, cause, owed) cases."""
+    def check(dtcm, params):
+        words = []
+        for name, cause, owed in expected:
+            words += [cause, owed, prog.labels[f'{name}_target'], prog.labels[f'{name}_fault']]
+        return expect_words(dtcm, log, words, 'ECAUSE, EBD, EBT and EPC')
+    return check
+
+
 def expect_fault(prog, packet_ops, label, resume_reg=29):
     """Points resume_reg past a packet that must raise an exception, then emits it."""
     const_resume = isa.Ref(lambda address, labels: isa.movk(resume_reg, labels[label]),
