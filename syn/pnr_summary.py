@@ -5,22 +5,14 @@ import re
 import sys
 from pathlib import Path
 
+from summary import ReportError, broken, broken_line, read_lines, summarize, write
+
 CORNERS = ("WC", "BC")
 BLOCK_LINE = re.compile(r"^(cells|macros|unrouted)\s+(\d+)$|^(area|utilization)\s+([\d.]+)$")
 GROUP_LINE = re.compile(r"^(max_delay/setup|min_delay/hold) group \S+$")
 HEADER_LINE = re.compile(r"^(Required Actual|Endpoint\s+Delay\s+Delay\s+Slack|-+)$")
 ENDPOINT_LINE = re.compile(r"^\S+ (\(\S+\) +)?(-?[\d.]+) +(-?[\d.]+) +(-?[\d.]+) \((MET|VIOLATED)\)$")
 NO_PATHS = "No paths found."
-
-
-class ReportError(Exception):
-    pass
-
-
-def read_lines(path):
-    if not path.is_file():
-        raise ReportError(f"{path.name} is missing")
-    return path.read_text().splitlines()
 
 
 def parse_block(reports):
@@ -84,29 +76,17 @@ def flow_error(run):
     return errors[-1][:100] if errors else "flow did not finish"
 
 
-def summarize(run, root):
-    name = str(run.relative_to(root))
-    top = run.name
-    row = {"block": name}
-    if not (run / "flow.ok").is_file():
-        row.update(status="FAILED", note=flow_error(run))
-        return row
-    reports = run / "reports" / "asap7" / top / "base"
-    logs = run / "logs" / "asap7" / top / "base"
-    try:
-        row.update(parse_block(reports))
-        for corner in CORNERS:
-            row[f"setup_{corner}"] = parse_slack(reports / f"block_{corner}_max.rpt")
-            row[f"hold_{corner}"] = parse_slack(reports / f"block_{corner}_min.rpt")
-        row["drc"] = parse_drc(logs)
-    except ReportError as error:
-        row.update(status="UNPARSED", note=str(error))
-        return row
+def parse_run(run, row):
+    reports = run / "reports" / "asap7" / run.name / "base"
+    row.update(parse_block(reports))
+    for corner in CORNERS:
+        row[f"setup_{corner}"] = parse_slack(reports / f"block_{corner}_max.rpt")
+        row[f"hold_{corner}"] = parse_slack(reports / f"block_{corner}_min.rpt")
+    row["drc"] = parse_drc(run / "logs" / "asap7" / run.name / "base")
     slacks = [row[f"{kind}_{corner}"] for kind in ("setup", "hold") for corner in CORNERS]
     timed = all(slack is not None for slack in slacks)
     met = timed and min(slacks) >= 0
     row["status"] = "pass" if met and row["drc"] == 0 and row["unrouted"] == 0 else "FAIL"
-    return row
 
 
 def slack_text(value):
@@ -122,8 +102,8 @@ def format_rows(rows):
     )
     lines = [header]
     for row in rows:
-        if row["status"] in ("FAILED", "UNPARSED"):
-            lines.append(f"{row['block']:<24} {row['status']:<8} {row['note']}")
+        if broken(row):
+            lines.append(broken_line(f"{row['block']:<24}", row))
             continue
         lines.append(
             f"{row['block']:<24} {row['status']:<8} {row['cells']:>7} {row['macros']:>6} "
@@ -142,16 +122,10 @@ def main():
     parser.add_argument("--output", type=Path, required=True)
     args = parser.parse_args()
 
-    rows = [summarize(run, args.root) for run in args.runs]
-    text = "\n".join(format_rows(rows)) + "\n"
-    args.output.write_text(text)
-    sys.stdout.write(text)
-
-    bad = [row for row in rows if row["status"] != "pass"]
-    if bad:
-        sys.stderr.write(f"layout: {len(bad)} of {len(rows)} blocks failed or left reports unparsed\n")
-        return 1
-    return 0
+    rows = [summarize({"block": str(run.relative_to(args.root))}, run, "flow.ok", flow_error, parse_run)
+            for run in args.runs]
+    bad = sum(row["status"] != "pass" for row in rows)
+    return write(format_rows(rows), args.output, bad, len(rows), "blocks", "layout")
 
 
 if __name__ == "__main__":
