@@ -4,6 +4,9 @@ import re
 import sys
 from pathlib import Path
 
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "syn"))
+from summary import ReportError, broken, broken_line, read_lines, summarize, write  # noqa: E402
+
 MACRO_CELL = re.compile(r"^\s*(\d+)\s+[\d.]+\s+(fakeram\S*)\s*$")
 RESULT_LINE = re.compile(r"^(cells|registers|area|worst slack)\s+(\S+)\s*$")
 ENDPOINT_LINE = re.compile(r"^Endpoint (\S+), slack (-?[\d.]+)")
@@ -11,20 +14,9 @@ STARTPOINT_LINE = re.compile(r"^Startpoint ([^\s,]+)")
 ESTIMATE_LINE = re.compile(r"^Path from (\S+) to (\S+): .*slack (-?[\d.]+)\s*$")
 
 
-class ReportError(Exception):
-    pass
-
-
-def read_report(run, name):
-    path = run / name
-    if not path.is_file():
-        raise ReportError(f"{name} is missing")
-    return path.read_text().splitlines()
-
-
 def parse_results(run):
     values = {}
-    for line in read_report(run, "results.rpt"):
+    for line in read_lines(run / "results.rpt"):
         match = RESULT_LINE.match(line)
         if match:
             values[match.group(1)] = match.group(2)
@@ -44,7 +36,7 @@ def parse_results(run):
 
 def parse_timing(run):
     endpoint = None
-    for line in read_report(run, "timing.rpt"):
+    for line in read_lines(run / "timing.rpt"):
         match = ENDPOINT_LINE.match(line)
         if match and endpoint is None:
             endpoint = match.group(1)
@@ -57,7 +49,7 @@ def parse_timing(run):
 
 def parse_estimate(run):
     worst = None
-    for line in read_report(run, "estimate.rpt"):
+    for line in read_lines(run / "estimate.rpt"):
         match = ESTIMATE_LINE.match(line)
         if match:
             slack = float(match.group(3))
@@ -69,7 +61,7 @@ def parse_estimate(run):
 
 
 def parse_macros(run):
-    lines = read_report(run, "cells.rpt")
+    lines = read_lines(run / "cells.rpt")
     if not any(line.strip().endswith(" cells") for line in lines):
         raise ReportError("cells.rpt has no cell total")
     count = 0
@@ -88,25 +80,12 @@ def failure_reason(run):
     return errors[0] if errors else "run did not finish"
 
 
-def summarize(run):
-    build = run.parent.name
-    unit = run.name
-    row = {"build": build, "unit": unit}
-    if not (run / "run.ok").is_file():
-        row["status"] = "FAILED"
-        row["note"] = failure_reason(run)
-        return row
-    try:
-        row.update(parse_results(run))
-        row["start"], row["end"] = parse_timing(run)
-        row["estimate_start"], row["estimate_end"], row["estimate"] = parse_estimate(run)
-        row["macros"] = parse_macros(run)
-    except ReportError as error:
-        row["status"] = "UNPARSED"
-        row["note"] = str(error)
-        return row
+def parse_run(run, row):
+    row.update(parse_results(run))
+    row["start"], row["end"] = parse_timing(run)
+    row["estimate_start"], row["estimate_end"], row["estimate"] = parse_estimate(run)
+    row["macros"] = parse_macros(run)
     row["status"] = "met" if min(row["slack"], row["estimate"]) >= 0 else "MISSED"
-    return row
 
 
 def format_rows(rows):
@@ -116,8 +95,8 @@ def format_rows(rows):
     )
     lines = [header]
     for row in rows:
-        if row["status"] in ("FAILED", "UNPARSED"):
-            lines.append(f"{row['build']:<6} {row['unit']:<14} {row['status']:<8} {row['note']}")
+        if broken(row):
+            lines.append(broken_line(f"{row['build']:<6} {row['unit']:<14}", row))
             continue
         lines.append(
             f"{row['build']:<6} {row['unit']:<14} {row['status']:<8} {row['slack']:>8.1f} "
@@ -133,16 +112,10 @@ def main():
     parser.add_argument("--output", type=Path, required=True)
     args = parser.parse_args()
 
-    rows = [summarize(run) for run in args.runs]
-    text = "\n".join(format_rows(rows)) + "\n"
-    args.output.write_text(text)
-    sys.stdout.write(text)
-
-    bad = [row for row in rows if row["status"] in ("FAILED", "UNPARSED")]
-    if bad:
-        sys.stderr.write(f"synthesis: {len(bad)} of {len(rows)} runs failed or left reports unparsed\n")
-        return 1
-    return 0
+    rows = [summarize({"build": run.parent.name, "unit": run.name}, run, "run.ok", failure_reason, parse_run)
+            for run in args.runs]
+    bad = sum(broken(row) for row in rows)
+    return write(format_rows(rows), args.output, bad, len(rows), "runs", "synthesis")
 
 
 if __name__ == "__main__":
