@@ -6,6 +6,9 @@ module sy_dtcm_env
     parameter int unsigned DTCM_BANKS = 4,
     parameter int unsigned DTCM_BANK_W = 64,
     parameter bit          FULL_LOAD = 1'b1,  // scalar and vector request every cycle
+    parameter bit          NO_SCALAR = 1'b0,  // the scalar side never asks
+    parameter bit          VECTOR_BOUND = 1'b0,  // hold vector beats and bound their wait
+    parameter int unsigned WAIT_MAX = 3,
     localparam int unsigned BANK_BYTES = DTCM_BANK_W / 8,
     localparam int unsigned ROW_W = $clog2(DTCM_BYTES) - $clog2(DTCM_BANKS * BANK_BYTES)
 ) (
@@ -21,12 +24,13 @@ module sy_dtcm_env
     input dma_req_t                                dma_rd_req
 );
 
-  logic             s_gnt;
-  logic             dma_wr_gnt;
-  logic             dma_rd_gnt;
-  logic [ROW_W-1:0] v_row_array  [DTCM_BANKS];
+  logic                   s_gnt;
+  logic                   v_gnt;
+  logic                   dma_wr_gnt;
+  logic                   dma_rd_gnt;
+  logic [      ROW_W-1:0] v_row_array  [DTCM_BANKS];
   logic [DTCM_BANK_W-1:0] v_wdata_array[DTCM_BANKS];
-  logic [BANK_BYTES-1:0] v_be_array   [DTCM_BANKS];
+  logic [ BANK_BYTES-1:0] v_be_array   [DTCM_BANKS];
 
   for (genvar b = 0; b < DTCM_BANKS; b++) begin : g_vector
     assign v_row_array[b]   = v_row[b];
@@ -59,6 +63,25 @@ module sy_dtcm_env
                      (s_req.be & ((4'b0001 << s_req.addr[1:0]) - 4'b0001)) == '0));
 
   ScalarHeld : assume property (@(posedge clk_i) !rst_ni || !s_waiting_q || s_req == s_req_q);
+
+  if (NO_SCALAR) begin : g_no_scalar
+    ScalarSilent : assume property (@(posedge clk_i) !s_req.req);
+  end
+
+  // VECTOR RULE
+  // For the vector bound a bank beat keeps its set of banks until it is
+  // granted. Rows, data and byte enables stay free.
+  if (VECTOR_BOUND) begin : g_vector_held
+    logic                  v_waiting_q;
+    logic [DTCM_BANKS-1:0] v_req_q;
+
+    always_ff @(posedge clk_i) begin
+      v_waiting_q <= rst_ni && v_req != '0 && !v_gnt;
+      v_req_q     <= v_req;
+    end
+
+    VectorHeld : assume property (@(posedge clk_i) !rst_ni || !v_waiting_q || v_req == v_req_q);
+  end
 
   // DMA RULES
   // Each path offers aligned beats inside the DTCM and holds a beat until
@@ -116,7 +139,7 @@ module sy_dtcm_env
       .v_wdata_i     (v_wdata_array),
       .v_be_i        (v_be_array),
       .v_seq_i       ('0),
-      .v_gnt_o       (),
+      .v_gnt_o       (v_gnt),
       .v_rdata_o     (),
       .dma_wr_req_i  (dma_wr_req),
       .dma_wr_gnt_o  (dma_wr_gnt),
@@ -131,5 +154,21 @@ module sy_dtcm_env
       .trc_mem_seq_o (),
       .idle_o        ()
   );
+
+  // VECTOR BOUND
+  if (VECTOR_BOUND) begin : g_vector_bound
+    tb_vbank_checks #(
+        .DTCM_BANKS (DTCM_BANKS),
+        .DTCM_BANK_W(DTCM_BANK_W),
+        .WAIT_MAX   (WAIT_MAX),
+        .WAIT_COVER (1'b1)
+    ) u_checks (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .s_req_i(s_req),
+        .v_req_i(v_req),
+        .v_gnt_i(v_gnt)
+    );
+  end
 
 endmodule

@@ -15,15 +15,15 @@ vcd_sim on
 smtbmc bitwuzla
 
 [script]
-banks4_any: read_slang --no-synthesis-define -D FORMAL --single-unit -G DTCM_BANKS=4 -G DTCM_BANK_W=64 macros.svh sy_pkg.sv sy_ram_sp.sv sy_tcm_bank.sv sy_dtcm.sv tb_vbank_checks.sv vbank_env.sv --top sy_vbank_env
-banks2_any: read_slang --no-synthesis-define -D FORMAL --single-unit -G DTCM_BANKS=2 -G DTCM_BANK_W=128 macros.svh sy_pkg.sv sy_ram_sp.sv sy_tcm_bank.sv sy_dtcm.sv tb_vbank_checks.sv vbank_env.sv --top sy_vbank_env
-banks4_dma: read_slang --no-synthesis-define -D FORMAL --single-unit -G DTCM_BANKS=4 -G DTCM_BANK_W=64 -G NO_SCALAR=1 macros.svh sy_pkg.sv sy_ram_sp.sv sy_tcm_bank.sv sy_dtcm.sv tb_vbank_checks.sv vbank_env.sv --top sy_vbank_env
-cover_banks4: read_slang --no-synthesis-define -D FORMAL --single-unit -G DTCM_BANKS=4 -G DTCM_BANK_W=64 macros.svh sy_pkg.sv sy_ram_sp.sv sy_tcm_bank.sv sy_dtcm.sv tb_vbank_checks.sv vbank_env.sv --top sy_vbank_env
-prep -top sy_vbank_env
+banks4_any: read_slang --no-synthesis-define -D FORMAL --single-unit -G DTCM_BANKS=4 -G DTCM_BANK_W=64 -G FULL_LOAD=0 -G VECTOR_BOUND=1 macros.svh sy_pkg.sv sy_ram_sp.sv sy_tcm_bank.sv sy_dtcm.sv tb_vbank_checks.sv dtcm_env.sv --top sy_dtcm_env
+banks2_any: read_slang --no-synthesis-define -D FORMAL --single-unit -G DTCM_BANKS=2 -G DTCM_BANK_W=128 -G FULL_LOAD=0 -G VECTOR_BOUND=1 macros.svh sy_pkg.sv sy_ram_sp.sv sy_tcm_bank.sv sy_dtcm.sv tb_vbank_checks.sv dtcm_env.sv --top sy_dtcm_env
+banks4_dma: read_slang --no-synthesis-define -D FORMAL --single-unit -G DTCM_BANKS=4 -G DTCM_BANK_W=64 -G FULL_LOAD=0 -G VECTOR_BOUND=1 -G NO_SCALAR=1 macros.svh sy_pkg.sv sy_ram_sp.sv sy_tcm_bank.sv sy_dtcm.sv tb_vbank_checks.sv dtcm_env.sv --top sy_dtcm_env
+cover_banks4: read_slang --no-synthesis-define -D FORMAL --single-unit -G DTCM_BANKS=4 -G DTCM_BANK_W=64 -G FULL_LOAD=0 -G VECTOR_BOUND=1 macros.svh sy_pkg.sv sy_ram_sp.sv sy_tcm_bank.sv sy_dtcm.sv tb_vbank_checks.sv dtcm_env.sv --top sy_dtcm_env
+prep -top sy_dtcm_env
 
 [files]
 macros.svh
-vbank_env.sv
+dtcm_env.sv
 ../tb/tb_vbank_checks.sv
 ../../rtl/pkg/sy_assert.svh
 ../../rtl/pkg/sy_pkg.sv
