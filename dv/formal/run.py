@@ -36,6 +36,12 @@ def mode_and_depth(folder):
     return mode, int(depth.group(1)) if depth else 20
 
 
+def depth_of(config, task):
+    result = subprocess.run(["sby", "--dumpcfg", str(config), task], cwd=HERE, capture_output=True, text=True)
+    depth = re.search(r"^depth\s+(\d+)", result.stdout, re.MULTILINE)
+    return int(depth.group(1)) if depth else 20
+
+
 def run_task(config, task, work_dir, timeout):
     folder = work_dir / f"{config.stem}_{task}"
     command = ["sby", "-f", "-d", str(folder), str(config), task]
@@ -93,9 +99,15 @@ def main():
     start = time.monotonic()
     failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_task, config, task, args.work_dir.resolve(), args.timeout)
-                   for config, task in runs]
-        for future in futures:
+        # The deepest tasks take longest, so they start first and none is left
+        # to run alone at the end.
+        depths = list(pool.map(lambda run: depth_of(*run), runs))
+        futures = {}
+        for index in sorted(range(len(runs)), key=lambda index: -depths[index]):
+            config, task = runs[index]
+            futures[index] = pool.submit(run_task, config, task, args.work_dir.resolve(), args.timeout)
+        for index in range(len(runs)):
+            future = futures[index]
             task, proof, verdict, how, seconds = future.result()
             failed += verdict != "PASS"
             print(f"{proof:6} {task:14} {verdict:8} {how:40} {seconds:6.0f} s", flush=True)
