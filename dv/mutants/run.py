@@ -92,7 +92,7 @@ def run_mutant(row, args, baseline):
         result = prove(row, folder / "proof", args.clean)
     elif not apply(row, rtl_copy):
         result = "line-gone"
-    elif not baseline[row["test"]]:
+    elif not baseline[row["test"]].result():
         result = "no-baseline"
     elif not make("elab", folder / "elab.log", **variables):
         result = "build-error"
@@ -104,6 +104,18 @@ def run_mutant(row, args, baseline):
     if not args.keep:
         shutil.rmtree(rtl_copy)
     return result
+
+
+def run_baseline(test, args):
+    if args.no_baseline:
+        return True
+    folder = args.work_dir / f"baseline-{test}"
+    folder.mkdir(parents=True, exist_ok=True)
+    passed = make("test", folder / "test.log", RTL_DIR=args.clean, TESTS=test, BUILD=args.build,
+                  SEED=args.seed, WORK_DIR=folder / "work")
+    if not passed:
+        print(f"baseline failed: {test} (see {folder / 'test.log'})", flush=True)
+    return passed
 
 
 def main():
@@ -137,28 +149,23 @@ def main():
             sys.exit(f"not in {TABLE.name}: {' '.join(sorted(unknown))}")
         rows = [row for row in rows if row["id"] in args.ids]
 
-    # A mutant only counts as killed by a test that passes on the clean RTL.
-    baseline = {}
-    for test in sorted({row["test"] for row in rows if not row["test"].startswith(("waived", "equivalent"))}):
-        folder = args.work_dir / f"baseline-{test}"
-        folder.mkdir(parents=True, exist_ok=True)
-        baseline[test] = args.no_baseline or make(
-            "test",
-            folder / "test.log",
-            RTL_DIR=args.clean,
-            TESTS=test,
-            BUILD=args.build,
-            SEED=args.seed,
-            WORK_DIR=folder / "work",
-        )
-        if not baseline[test]:
-            print(f"baseline failed: {test} (see {folder / 'test.log'})")
-
+    # The proofs take longest, so their rows start first. The runs of the tests
+    # on the clean RTL come next, and each test row waits for its own, because
+    # a mutant only counts as killed by a test that passes there. The pool
+    # starts its work in this order, so a waiting row never holds up a run it
+    # needs.
+    tests = sorted({row["test"] for row in rows if not row["test"].startswith(("waived", "equivalent"))})
+    proofs = [row for row in rows if row["test"].startswith("equivalent")]
     counts = {}
     results_seen = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        results = pool.map(lambda row: (row, run_mutant(row, args, baseline)), rows)
-        for row, result in results:
+        futures = {row["id"]: pool.submit(run_mutant, row, args, {}) for row in proofs}
+        baseline = {test: pool.submit(run_baseline, test, args) for test in tests}
+        for row in rows:
+            if row["id"] not in futures:
+                futures[row["id"]] = pool.submit(run_mutant, row, args, baseline)
+        for row in rows:
+            result = futures[row["id"]].result()
             results_seen.append((row, result))
             counts[result] = counts.get(result, 0) + 1
             print(f"{row['id']}\t{row['unit']}\t{row['file']}:{row['line']}\t{result}", flush=True)
