@@ -93,8 +93,21 @@ gates: $(SYNTH_DIR)/small/$(TOP)/run.ok
 	grep -q 'tb: PASSED' $(GATES_DIR)/reset_x.log
 
 # TESTS
+# The whole suite runs every test with the seed and the random programs with
+# the random seeds, in one pool. The mid-span build runs the set below, which
+# covers each parameter in which it differs from the shipped builds. Tests
+# named in TESTS run on every build with the seed.
+TESTS_mid := backedge_timing br_pc_wrap branch branch_delay_lines collision dma_check dma_traffic \
+             dotnew fir fir_dma illegal interrupts irq_latency irq_priority kern_autocorr kern_dot \
+             kern_iir kern_lms kern_maxidx kern_vq line_span_redirect loop_overflow loop_return_edges \
+             loops random_prog salu scalar_mem sync_full_dma valu valu_types vext_sync vls \
+             vls_dma_partial vls_strides vmac vperm
+SUITE_ARGS = --random-seeds "$(RANDOM_SEEDS)" \
+             $(foreach build,$(BUILD),$(if $(TESTS_$(build)),--build-tests $(build) "$(TESTS_$(build))"))
+
 test:
-	$(PYTHON) dv/run_tests.py --rtl-dir $(RTL_DIR) --work-dir $(WORK_DIR)/test --builds "$(BUILD)" --seeds "$(SEED)" --jobs $(JOBS) $(if $(TESTS),--tests "$(TESTS)")
+	$(PYTHON) dv/run_tests.py --rtl-dir $(RTL_DIR) --work-dir $(WORK_DIR)/test --builds "$(BUILD)" --seeds "$(SEED)" \
+	  --jobs $(JOBS) $(if $(TESTS),--tests "$(TESTS)",$(SUITE_ARGS))
 
 # UNIT TESTBENCHES
 UNIT_DIR := $(abspath $(WORK_DIR))/unit

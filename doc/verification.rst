@@ -383,10 +383,13 @@ cycles each, with two strided ops over one bank, so neither can be lowered.
 Running
 -------
 
-``make test`` runs every test on the small, large and mid-span builds with seed
-1, and ``make random`` runs random programs with seeds 1 to 8 on the same
-builds. ``make mutants`` runs the mutant table and ``make formal`` the proofs. ``make test BUILD=small
-TESTS=fir SEED=2`` runs one case with another seed.
+``make test`` runs every test on the small and large builds with seed 1, and
+the random programs with seeds 1 to 8, in one pool of runs. The mid-span build
+runs the set of tests below with the same seeds. ``make random`` runs the
+random programs alone, with seeds 1 to 8 on the three builds. ``make mutants``
+runs the mutant table and ``make formal`` the proofs. ``make test BUILD=small
+TESTS=fir SEED=2`` runs one case with another seed, and tests named in
+``TESTS`` run on every build, the mid-span one included.
 The test ``random_mix`` runs a generated program under random interrupts and
 NMIs, with background DMA traffic into the DTCM, DMA rewrites of its own ITCM
 lines from random commits, and one bus error, and it takes any seed.
@@ -395,6 +398,60 @@ Tests listed in ``dv/tests/known_issues.txt`` run and are reported, but do not
 fail the suite. That file is the project's one list of known issues, and also
 holds missed targets and features not yet built, one line each with its
 reason.
+
+Mid-span build
+~~~~~~~~~~~~~~
+
+The mid-span build is not shipped. It is checked so that no width or size is
+hard-wired to the values of the small or large build, and a set of 35 tests
+and the random programs is enough for that. The set is ``TESTS_mid`` in the
+Makefile, and every parameter in which the build differs is exercised by
+several of its tests:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter or feature
+     - Mid-span value
+     - Tests
+   * - fetch width and ITCM size
+     - ``ISSUE_W`` 8, 64 KiB
+     - ``branch``, ``branch_delay_lines``, ``line_span_redirect``, ``br_pc_wrap``, ``illegal``
+   * - scalar units
+     - ``N_SALU`` 2
+     - ``salu``, ``dotnew``
+   * - vector width
+     - ``VLEN`` 512
+     - ``valu``, ``valu_types``, ``vmac``, ``vperm``, ``vls``, ``vext_sync``
+   * - vector queue
+     - ``VQ_DEPTH`` 16
+     - ``sync_full_dma``, ``vext_sync``
+   * - DTCM size and banks
+     - 128 KiB, 16 banks of 64 bits
+     - ``vls``, ``vls_strides``, ``vls_dma_partial``, ``collision``, ``scalar_mem``
+   * - DMA
+     - as the large build
+     - ``dma_check``, ``dma_traffic``, ``fir_dma``, ``vls_dma_partial``, ``sync_full_dma``
+   * - interrupts
+     - as the large build
+     - ``interrupts``, ``irq_latency``, ``irq_priority``
+   * - hardware loops
+     - as the large build
+     - ``loops``, ``loop_overflow``, ``backedge_timing``, ``loop_return_edges``
+   * - kernels
+     - every kernel
+     - ``fir``, ``fir_dma``, ``kern_autocorr``, ``kern_dot``, ``kern_iir``, ``kern_lms``, ``kern_maxidx``, ``kern_vq``
+   * - random programs
+     - seeds 1 to 8
+     - ``random_prog``
+
+The other 68 tests do not run on the mid-span build in ``make test``. With
+seed 1 they took 879 s of the 1,421 s of CPU time that every test took on
+that build, on a shared and heavily loaded machine (``make test`` before the
+set was introduced, ``cpu_times.txt`` in its work folder). They check features
+whose logic does not change between the widths above, and they run on the
+small and large builds. Naming them in ``TESTS`` runs them on the mid-span
+build as well.
 
 Targets
 -------
@@ -415,8 +472,8 @@ Targets
      - the RAM wrapper, decode, vector queue and DTCM testbenches on the simulator, the DTCM one on the small and the large geometry
      - the mid-span geometry
    * - ``make test``
-     - every top-level test and kernel with seed 1 on the small, large and mid-span builds, on the simulator, checked against the model
-     - other seeds, coverage
+     - every top-level test and kernel with seed 1 on the small and large builds and the mid-span set on the mid-span build, with the random programs on seeds 1 to 8, on the simulator, checked against the model
+     - other seeds, the 68 tests outside the mid-span set on that build, coverage
    * - ``make random``
      - random programs with seeds 1 to 8 on the three builds
      - interrupts, exceptions or DMA traffic, which the generator does not produce

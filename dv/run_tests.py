@@ -329,6 +329,8 @@ def main():
     parser.add_argument('--random-seeds', action='append', default=[],
                         help='seeds of random_prog, in place of --seeds')
     parser.add_argument('--test', '--tests', dest='tests', action='append', default=[])
+    parser.add_argument('--build-tests', nargs=2, action='append', default=[], metavar=('BUILD', 'TESTS'),
+                        help='run only these of the tests on BUILD, repeatable')
     parser.add_argument('--sim', help="'verilator', or the simulator command "
                         '(default: SIM_CMD, SIM with SIM_FLAGS, or SY_SIM from the environment)')
     parser.add_argument('--rtl-dir', type=Path, default=ROOT / 'rtl')
@@ -350,7 +352,8 @@ def main():
     seeds = [int(seed) for seed in words_of(args.seeds)] or [1]
     random_seeds = [int(seed) for seed in words_of(args.random_seeds)] or seeds
     tests = words_of(args.tests) or names
-    unknown = sorted(set(tests) - set(names))
+    subsets = {build: set(words_of([text])) for build, text in args.build_tests}
+    unknown = sorted(set(tests).union(*subsets.values()) - set(names))
     if unknown:
         raise SystemExit(f'no such test: {" ".join(unknown)}')
     args.rtl_dir = args.rtl_dir.resolve()
@@ -370,7 +373,7 @@ def main():
     # Wider builds run longest, so they start first and leave a short tail.
     widths = {build: build_params(build_overrides(args.rtl_dir, build)) for build in builds}
     order = sorted(builds, key=lambda build: -widths[build]['issue_w'] * widths[build]['vlen'])
-    runs = [(name, build, seed) for build in order for name in tests
+    runs = [(name, build, seed) for build in order for name in tests if name in subsets.get(build, tests)
             for seed in (random_seeds if name == 'random_prog' else seeds)]
     passed = failed = known = 0
     with concurrent.futures.ProcessPoolExecutor(max_workers=max(1, args.jobs)) as pool:
