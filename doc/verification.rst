@@ -491,7 +491,9 @@ Coverage
 assertions, line, branch and user coverage on, for each build in
 ``COVERAGE_BUILDS`` (small and large by default). It runs every top-level test
 with seed 1 and the random programs with seeds 1 to 8, at most
-``COVERAGE_JOBS`` runs at a time (default 4). ``dv/coverage/report.py`` merges
+``COVERAGE_JOBS`` runs at a time (default 4). The builds are compiled side by
+side, and the runs of a build start as soon as its testbench is built.
+``dv/coverage/report.py`` merges
 the runs' coverage data and writes ``coverage_report.txt`` and
 ``coverage_missed.txt`` under ``build/coverage``. The target fails when a test
 fails outside the known issues, when a run leaves no coverage data or the data

@@ -3,6 +3,7 @@ import argparse
 import concurrent.futures
 import importlib
 import inspect
+import multiprocessing
 import os
 import re
 import resource
@@ -76,21 +77,12 @@ COVER_LIST = ROOT / 'dv' / 'coverage' / 'cover.f'
 
 
 class Verilator:
-    """One executable per build, compiled before the runs start."""
+    """One executable per build, compiled before the runs of that build start."""
 
-    def __init__(self, rtl_dir, work_dir, jobs=4, coverage=False):
+    def __init__(self, rtl_dir, work_dir, coverage=False):
         self.rtl_dir = rtl_dir
         self.work_dir = work_dir
-        self.jobs = jobs
         self.coverage = coverage
-        self.built = {}
-
-    def build_all(self, builds):
-        # Much of verilating runs on one thread, so the builds go side by side
-        # and share out the compile jobs.
-        jobs = max(1, self.jobs // len(builds))
-        with concurrent.futures.ThreadPoolExecutor(max_workers=len(builds)) as pool:
-            self.built = dict(zip(builds, pool.map(lambda build: self.compile(build, jobs), builds)))
 
     def compile(self, build, jobs):
         folder = self.work_dir / build / ('verilator-coverage' if self.coverage else 'verilator')
@@ -111,9 +103,6 @@ class Verilator:
             return None
         return folder / 'tb_top'
 
-    def executable(self, build):
-        return self.built.get(build)
-
 
 def random_init_flags(seed):
     """Simulator options for a random initial state, from the make variable SIM_RANDOM_INIT."""
@@ -121,11 +110,9 @@ def random_init_flags(seed):
     return shlex.split(flags.replace('{seed}', str(seed))) if flags else None
 
 
-def simulate(sim, verilator, case_dir, build, overrides, seed, plusargs, rtl_dir,
-             random_init=False):
+def simulate(sim, executable, case_dir, overrides, seed, plusargs, rtl_dir, random_init=False):
     log = case_dir / 'sim.log'
     if sim == 'verilator':
-        executable = verilator.executable(build)
         if executable is None:
             return False, 'testbench did not build'
         command = [str(executable), f'+verilator+seed+{seed}', '+verilator+error+limit+100']
@@ -195,7 +182,7 @@ def read_dump(path, size):
 
 
 # ONE TEST
-def run_case(name, build, seed, args, verilator):
+def run_case(name, build, seed, args, executable):
     overrides = build_overrides(args.rtl_dir, build)
     params = build_params(overrides)
     case_dir = args.work_dir / build / name / f'seed{seed}'
@@ -229,7 +216,7 @@ def run_case(name, build, seed, args, verilator):
     plusargs += case.plusargs
     problems = []
     if not args.model_only:
-        ok, message = simulate(args.sim, verilator, case_dir, build, overrides, seed, plusargs,
+        ok, message = simulate(args.sim, executable, case_dir, overrides, seed, plusargs,
                                args.rtl_dir, case.random_init)
         if not ok:
             problems.append(message)
@@ -294,10 +281,10 @@ def cpu_seconds():
     return own.ru_utime + own.ru_stime + children.ru_utime + children.ru_stime
 
 
-def timed_case(name, build, seed, args, verilator):
+def timed_case(name, build, seed, args, executable):
     # Each worker process runs one case at a time, so the difference is the case's own.
     start = cpu_seconds()
-    problems = run_case(name, build, seed, args, verilator)
+    problems = run_case(name, build, seed, args, executable)
     return problems, cpu_seconds() - start
 
 
@@ -360,24 +347,41 @@ def main():
     args.work_dir = args.work_dir.resolve()
     if not args.model_only:
         args.sim = simulator_command(args.sim)
-    verilator = Verilator(args.rtl_dir, args.work_dir, max(1, args.jobs), args.coverage)
     issues = known_issues()
     times = []
-    if args.sim == 'verilator' and not args.model_only:
-        start = cpu_seconds()
-        verilator.build_all(builds)
-        times.append((cpu_seconds() - start, 'verilator builds'))
 
     # The model is Python and holds the interpreter lock while it runs, so
     # every case gets a process of its own.
     # Wider builds run longest, so they start first and leave a short tail.
     widths = {build: build_params(build_overrides(args.rtl_dir, build)) for build in builds}
     order = sorted(builds, key=lambda build: -widths[build]['issue_w'] * widths[build]['vlen'])
-    runs = [(name, build, seed) for build in order for name in tests if name in subsets.get(build, tests)
-            for seed in (random_seeds if name == 'random_prog' else seeds)]
+    runs = {build: [(name, build, seed) for name in tests if name in subsets.get(build, tests)
+                    for seed in (random_seeds if name == 'random_prog' else seeds)] for build in order}
     passed = failed = known = 0
-    with concurrent.futures.ProcessPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {pool.submit(timed_case, *run, args, verilator): run for run in runs}
+    # The workers start from a fresh interpreter, because the Verilator
+    # builds run on threads of this process while the first workers start.
+    context = multiprocessing.get_context('forkserver')
+    with concurrent.futures.ProcessPoolExecutor(max_workers=max(1, args.jobs), mp_context=context) as pool:
+        futures = {}
+
+        def start(build, executable=None):
+            futures.update({pool.submit(timed_case, *run, args, executable): run for run in runs[build]})
+
+        if args.sim == 'verilator' and not args.model_only:
+            # Much of verilating runs on one thread, so the builds go side by
+            # side and share out the compile jobs. The runs of a build start
+            # as soon as its testbench is built.
+            verilator = Verilator(args.rtl_dir, args.work_dir, args.coverage)
+            jobs = max(1, args.jobs // len(order))
+            begin = cpu_seconds()
+            with concurrent.futures.ThreadPoolExecutor(max_workers=len(order)) as compiler:
+                compiles = {compiler.submit(verilator.compile, build, jobs): build for build in order}
+                for done in concurrent.futures.as_completed(compiles):
+                    start(compiles[done], done.result())
+            times.append((cpu_seconds() - begin, 'verilator builds'))
+        else:
+            for build in order:
+                start(build)
         for future in concurrent.futures.as_completed(futures):
             name, build, seed = futures[future]
             try:
