@@ -1,6 +1,6 @@
 from dv.model import isa
-from dv.tests.common import Case, const, emit, finish, irq_script, log_events, nops, program, \
-    vector_entry
+from dv.tests.common import Case, bank_layout, const, counting_handler, emit, finish, irq_script, \
+    log_events, nops, program, strided_size
 
 BUS = 0x80000000
 BANK = 2
@@ -24,18 +24,10 @@ def axi_requests(case_dir):
 def build(params):
     prog = program(params)
     depth = params['vq_depth']
-    width = params['dtcm_bank_w'] // 8
-    row = width * params['dtcm_banks']
-    size = 0 if params['vlen'] == 128 else 2
+    width, row = bank_layout(params)
+    size = strided_size(params)
     rows = params['vlen'] // 8 >> size  # cycles of one strided load
-    vector_entry(prog, params, 1, 'irq_handler')
-    here = prog.addr
-    prog.at(0x800)
-    prog.label('irq_handler')
-    emit(prog, isa.addi(20, 20, 1))
-    emit(prog, isa.reti())
-    nops(prog, 3)
-    prog.at(here)
+    counting_handler(prog, params)
 
     const(prog, 10, STRIDED_BASE + BANK * width)
     const(prog, 11, row)

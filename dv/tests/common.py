@@ -144,6 +144,29 @@ def fault_log_check(prog, log, expected):
     return check
 
 
+def counting_handler(prog, params, irq=1):
+    """Handler of irq at 0x800 that counts its entries in r20 and returns."""
+    vector_entry(prog, params, irq, 'irq_handler')
+    here = prog.addr
+    prog.at(0x800)
+    prog.label('irq_handler')
+    emit(prog, isa.addi(20, 20, 1))
+    emit(prog, isa.reti())
+    nops(prog, 3)
+    prog.at(here)
+
+
+def bank_layout(params):
+    """Bytes per bank word, and the distance between two rows of one bank."""
+    width = params['dtcm_bank_w'] // 8
+    return width, width * params['dtcm_banks']
+
+
+def strided_size(params):
+    """Element size code whose one-bank strided load takes 16 or 32 cycles."""
+    return 0 if params['vlen'] == 128 else 2
+
+
 def expect_fault(prog, packet_ops, label, resume_reg=29):
     """Points resume_reg past a packet that must raise an exception, then emits it."""
     const_resume = isa.Ref(lambda address, labels: isa.movk(resume_reg, labels[label]),

@@ -1,6 +1,6 @@
 from dv.model import isa
-from dv.tests.common import Case, const, emit, finish, irq_script, log_events, nops, program, \
-    vector_entry
+from dv.tests.common import Case, bank_layout, const, counting_handler, emit, finish, irq_script, \
+    log_events, nops, program, strided_size
 
 BANK = 3
 STRIDED_BASE = 0x8000
@@ -9,29 +9,11 @@ STREAM_BASE = 0x6000
 PASSES = 40
 
 
-def bank_layout(params):
-    """Bytes per bank word, and the distance between two rows of one bank."""
-    width = params['dtcm_bank_w'] // 8
-    return width, width * params['dtcm_banks']
-
-
-def strided_size(params):
-    """Element size code whose one-bank strided load takes 16 or 32 cycles."""
-    return 0 if params['vlen'] == 128 else 2
-
-
 def build(params):
     prog = program(params)
     depth = params['vq_depth']
     width, row = bank_layout(params)
-    vector_entry(prog, params, 1, 'irq_handler')
-    here = prog.addr
-    prog.at(0x800)
-    prog.label('irq_handler')
-    emit(prog, isa.addi(20, 20, 1))
-    emit(prog, isa.reti())
-    nops(prog, 3)
-    prog.at(here)
+    counting_handler(prog, params)
 
     const(prog, 10, STRIDED_BASE + BANK * width)
     const(prog, 11, row)
