@@ -111,8 +111,10 @@ def run_baseline(test, args):
         return True
     folder = args.work_dir / f"baseline-{test}"
     folder.mkdir(parents=True, exist_ok=True)
+    # The clean copy is the same for every test, so its runs share one cache
+    # of compiled testbenches.
     passed = make("test", folder / "test.log", RTL_DIR=args.clean, TESTS=test, BUILD=args.build,
-                  SEED=args.seed, WORK_DIR=folder / "work")
+                  SEED=args.seed, WORK_DIR=folder / "work", SIM_CACHE=args.work_dir / "clean" / "sim-cache")
     if not passed:
         print(f"baseline failed: {test} (see {folder / 'test.log'})", flush=True)
     return passed
