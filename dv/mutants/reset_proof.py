@@ -66,6 +66,21 @@ def excluded(name, register, registers):
     return any(name == prefix or name.startswith(prefix + "[") for prefix in registers)
 
 
+def reset_start(state):
+    """Harness lines that hold reset in the first cycle and start both sides where state holds.
+    They leave the checking block and its first branch open."""
+    return [
+        "  reg first = 1'b1;",
+        "  reg settled = 1'b0;",
+        f"  always @(posedge {escaped('in_clk_i')}) first <= 1'b0;",
+        f"  always @(posedge {escaped('in_clk_i')}) settled <= {escaped('in_rst_ni')};",
+        "  always @* begin",
+        "    if (first) begin",
+        f"      assume (!{escaped('in_rst_ni')});",
+        f"      assume ({state});",
+    ]
+
+
 def harness(ports, flops, register, matters, bounded=False, settles=False, registers=()):
     inputs = [(name, width) for name, (direction, width) in ports.items() if direction == "input"]
     lines = ["module harness ("]
@@ -98,15 +113,7 @@ def harness(ports, flops, register, matters, bounded=False, settles=False, regis
         # every register pair must also be equal once reset has been off for a
         # cycle.
         every = " && ".join(f"{escaped('gold.' + name)} == {escaped('gate.' + name)}" for name in pairs) or "1'b1"
-        lines += [
-            "  reg first = 1'b1;",
-            "  reg settled = 1'b0;",
-            f"  always @(posedge {escaped('in_clk_i')}) first <= 1'b0;",
-            f"  always @(posedge {escaped('in_clk_i')}) settled <= {escaped('in_rst_ni')};",
-            "  always @* begin",
-            "    if (first) begin",
-            f"      assume (!{escaped('in_rst_ni')});",
-            f"      assume ({same});",
+        lines += reset_start(same) + [
             "    end",
             f"    assert (!{escaped('trigger')});",
         ]
@@ -120,15 +127,7 @@ def harness(ports, flops, register, matters, bounded=False, settles=False, regis
     # The mutated register holds its own reset value in every reset and in the
     # cycle after it, so its pair is compared only once reset has been off for
     # a cycle.
-    lines += [
-        "  reg first = 1'b1;",
-        "  reg settled = 1'b0;",
-        f"  always @(posedge {escaped('in_clk_i')}) first <= 1'b0;",
-        f"  always @(posedge {escaped('in_clk_i')}) settled <= {escaped('in_rst_ni')};",
-        "  always @* begin",
-        "    if (first) begin",
-        f"      assume (!{escaped('in_rst_ni')});",
-        f"      assume ({start});",
+    lines += reset_start(start) + [
         "    end else begin",
         f"      assert ({same});",
         "    end",
