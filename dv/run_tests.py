@@ -369,10 +369,12 @@ def main():
 
         if args.sim == 'verilator' and not args.model_only:
             # Much of verilating runs on one thread, so the builds go side by
-            # side and share out the compile jobs. The runs of a build start
-            # as soon as its testbench is built.
+            # side. Verilator joins its C++ files into one group per compile
+            # job, and a group of the large build takes minutes to compile,
+            # so each build gets every job. The runs of a build start as soon
+            # as its testbench is built.
             verilator = Verilator(args.rtl_dir, args.work_dir, args.coverage)
-            jobs = max(1, args.jobs // len(order))
+            jobs = max(1, args.jobs)
             begin = cpu_seconds()
             with concurrent.futures.ThreadPoolExecutor(max_workers=len(order)) as compiler:
                 compiles = {compiler.submit(verilator.compile, build, jobs): build for build in order}
