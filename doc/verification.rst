@@ -188,9 +188,10 @@ counterexample, or for a cover task when every cover statement is reached. A fai
 minutes, or 2 minutes for the ITCM tasks) fails the target, and so does a
 prepared model that holds a constant x, which is how an undriven input would
 reach the prover. The 27 tasks run four at a time, or ``FORMAL_JOBS`` at a
-time, the deepest first. They took 1319 s of wall time three at a time on a shared machine with
-a load average near 80 (``make formal FORMAL_JOBS=3``), of which the
-``vdrain`` tasks took 25 to 1008 s each and every other task at most 253 s.
+time, the deepest first. They took 1319 s of wall time three at a time on a
+shared machine with a load average near 80 (``make formal FORMAL_JOBS=3``),
+when they still ran in the order of their files. The ``vdrain`` tasks took 25
+to 1008 s each and every other task at most 253 s.
 The eighteen tasks before the vector side's took 142 s on a quieter machine.
 Each proof was also run once by hand on a copy of the RTL with a planted
 fault, an arbiter that never gives the DMA its turn and a queue head that
