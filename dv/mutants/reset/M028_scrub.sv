@@ -1,3 +1,43 @@
+// The decode of an op and whether its class is the one of its slot.
+module m028_op_class
+  import sy_pkg::*;
+#(
+    parameter int unsigned SLOT = 0  // 0 VALU, 1 VMAC, 2 load-store
+) (
+    input  op_t  op_i,
+    output vop_t decoded_o,
+    output logic own_class_o
+);
+
+  sy_decode u_decode (
+      .valid_i  (1'b1),
+      .op_i     (op_i),
+      .is_salu_o(),
+      .is_ctl_o (),
+      .is_sls_o (),
+      .is_valu_o(),
+      .is_vmac_o(),
+      .is_vls_o (),
+      .undef_o  (),
+      .branch_o (),
+      .sync_o   (),
+      .mem_o    (),
+      .salu_o   (),
+      .ctl_o    (),
+      .sls_o    (),
+      .vop_o    (decoded_o)
+  );
+
+  always_comb begin
+    unique case (SLOT)
+      0:       own_class_o = op_i.cls inside {CLS_VALU, CLS_VPERM};
+      1:       own_class_o = op_i.cls == CLS_VMAC;
+      default: own_class_o = op_i.cls == CLS_VLS;
+    endcase
+  end
+
+endmodule
+
 // Clears the scalar fields of a queue op that its consumer never reads.
 module m028_scrub_op
   import sy_pkg::*;
@@ -13,35 +53,16 @@ module m028_scrub_op
   logic keep_s0;
   logic keep_s1;
 
-  sy_decode u_decode (
-      .valid_i  (1'b1),
-      .op_i     (op_i.op),
-      .is_salu_o(),
-      .is_ctl_o (),
-      .is_sls_o (),
-      .is_valu_o(),
-      .is_vmac_o(),
-      .is_vls_o (),
-      .undef_o  (),
-      .branch_o (),
-      .sync_o   (),
-      .mem_o    (),
-      .salu_o   (),
-      .ctl_o    (),
-      .sls_o    (),
-      .vop_o    (decoded)
+  m028_op_class #(
+      .SLOT(SLOT)
+  ) u_class (
+      .op_i       (op_i.op),
+      .decoded_o  (decoded),
+      .own_class_o(own_class)
   );
 
   // An op of another class keeps both fields, so the consumers need no
   // assumption about which class reaches their slot.
-  always_comb begin
-    unique case (SLOT)
-      0:       own_class = op_i.op.cls inside {CLS_VALU, CLS_VPERM};
-      1:       own_class = op_i.op.cls == CLS_VMAC;
-      default: own_class = op_i.op.cls == CLS_VLS;
-    endcase
-  end
-
   assign keep_s0 = op_i.live && (!own_class || decoded.s0_used || decoded.is_mem);
   assign keep_s1 = op_i.live && (!own_class || decoded.s1_used);
 
@@ -107,32 +128,13 @@ module m028_decoded
   vop_t decoded;
   logic own_class;
 
-  sy_decode u_decode (
-      .valid_i  (1'b1),
-      .op_i     (vop_i.op),
-      .is_salu_o(),
-      .is_ctl_o (),
-      .is_sls_o (),
-      .is_valu_o(),
-      .is_vmac_o(),
-      .is_vls_o (),
-      .undef_o  (),
-      .branch_o (),
-      .sync_o   (),
-      .mem_o    (),
-      .salu_o   (),
-      .ctl_o    (),
-      .sls_o    (),
-      .vop_o    (decoded)
+  m028_op_class #(
+      .SLOT(SLOT)
+  ) u_class (
+      .op_i       (vop_i.op),
+      .decoded_o  (decoded),
+      .own_class_o(own_class)
   );
-
-  always_comb begin
-    unique case (SLOT)
-      0:       own_class = vop_i.op.cls inside {CLS_VALU, CLS_VPERM};
-      1:       own_class = vop_i.op.cls == CLS_VMAC;
-      default: own_class = vop_i.op.cls == CLS_VLS;
-    endcase
-  end
 
   assign ok_o = !vop_i.valid || (own_class && vop_i.is_mem == decoded.is_mem &&
                                  vop_i.s0_used == decoded.s0_used && vop_i.s1_used == decoded.s1_used);
