@@ -1,7 +1,6 @@
 // Two-flop synchronizer for asynchronous level inputs.
 module sy_sync #(
-    parameter int unsigned WIDTH = 1,
-    parameter logic [WIDTH-1:0] RESET_VALUE = '0
+    parameter int unsigned WIDTH = 1
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,
@@ -17,8 +16,8 @@ module sy_sync #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stage1_q <= RESET_VALUE;
-      stage2_q <= RESET_VALUE;
+      stage1_q <= '0;
+      stage2_q <= '0;
     end else begin
       stage1_q <= d_i;
       stage2_q <= stage1_q;
