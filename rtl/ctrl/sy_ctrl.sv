@@ -539,8 +539,6 @@ module sy_ctrl
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // The reset in disable iff is no synchronous use of it.
-  // verilator lint_off SYNCASYNCNET
   `SY_ASSERT_NEVER(commit_without_packet, commit && !ex_valid)
   `SY_ASSERT_NEVER(commit_and_redirect, commit && redirect_o.valid)
   `SY_ASSERT_NEVER(irq_and_exception, irq_take && exc_take)
@@ -555,7 +553,6 @@ module sy_ctrl
   `SY_COVER(nmi_taken, irq_take && best_nmi)
   `SY_COVER(rearm_taken, rearm_go)
   `SY_COVER(double_fault_taken, double_fault)
-  // verilator lint_on SYNCASYNCNET
 `endif
 
 endmodule
