@@ -325,14 +325,14 @@ module sy_decode
     unique case (cls_e'(op_i.cls))
       CLS_SALU_R: begin
         unique case (op_i.major)
-          MJ_ALU:  body_bad = body[3:0] == 4'd15 || (body[3:0] == ALU_ABS && body[8:4] != '0);
+          MJ_ALU:  body_bad = body[3:0] > ALU_ABS || (body[3:0] == ALU_ABS && body[8:4] != '0);
           MJ_CMP:  body_bad = body[15:14] != '0 || body[3];
           MJ_PLOG: body_bad = body[9:3] != '0 || plog_bad(body[2:0], body[12:10]);
           3'd3:    body_bad = 1'b1;
           default: body_bad = 1'b0;
         endcase
       end
-      CLS_SALU_I: body_bad = op_i.major == MJ_SHI && (body[6:5] != '0 || body[8:7] == 2'd3);
+      CLS_SALU_I: body_bad = op_i.major == MJ_SHI && (body[6:5] != '0 || body[8:7] > SHK_SRA);
       CLS_CTL: begin
         unique case (op_i.major)
           MJ_B, MJ_LOOP, MJ_LOOPI: body_bad = 1'b0;
@@ -347,8 +347,8 @@ module sy_decode
       end
       CLS_SLS: begin
         unique case (op_i.major)
-          MJ_LD, MJ_ST: body_bad = body[8:7] == 2'd3;
-          MJ_VEXT: body_bad = body[9:8] == 2'd3 || body[6:5] != '0;
+          MJ_LD, MJ_ST: body_bad = body[8:7] > SZ_W;
+          MJ_VEXT: body_bad = body[9:8] > SZ_W || body[6:5] != '0;
           default: body_bad = 1'b1;
         endcase
       end
@@ -387,8 +387,8 @@ module sy_decode
       end
       default: begin
         unique case (op_i.major)
-          MJ_VLD, MJ_VST, MJ_VSTM: body_bad = body[9:8] == 2'd3;
-          MJ_VLDS, MJ_VSTS: body_bad = body[9:8] == 2'd3 || body[7:5] != '0;
+          MJ_VLD, MJ_VST, MJ_VSTM: body_bad = body[9:8] > SZ_W;
+          MJ_VLDS, MJ_VSTS: body_bad = body[9:8] > SZ_W || body[7:5] != '0;
           default: body_bad = 1'b1;
         endcase
       end

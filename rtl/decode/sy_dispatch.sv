@@ -185,10 +185,7 @@ module sy_dispatch
 
     // CLASS CROSSBAR
     // Slot selects are one-hot per unit, so the routing is an AND-OR tree.
-    // verilator lint_off UNUSEDSIGNAL
-    // The second SALU select is unused in a build with one SALU.
     logic [N_PICK-1:0][ISSUE_W-1:0] pick_salu;
-    // verilator lint_on UNUSEDSIGNAL
     logic [N_PICK-1:0][ISSUE_W-1:0] pick_vls;
     logic [     ISSUE_W-1:0]        pick_ctl;
     logic [     ISSUE_W-1:0]        pick_sls;
@@ -253,7 +250,7 @@ module sy_dispatch
           more_than(is_valu, 1) || more_than(is_vmac, 1) || more_than(is_vls, N_VLS);
 
       placement_bad = (pkt.dly != '0 && (branch != '0 || sync != '0 || istp_write != '0)) ||
-                      (pkt.dly == 2'd3 && mem != '0);
+                      (pkt.dly == 2'(BR_DELAY) && mem != '0);
 
       new_illegal = 1'b0;
       for (int u = 0; u < MAX_SALU; u++) begin
@@ -454,7 +451,7 @@ module sy_dispatch
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  localparam logic [MAX_ISSUE_W-1:0] SlotMask = MAX_ISSUE_W'((64'd1 << ISSUE_W) - 1);
+  localparam logic [MAX_ISSUE_W-1:0] SLOT_MASK = MAX_ISSUE_W'((64'd1 << ISSUE_W) - 1);
 
   // selects of the EX1 register against its index fields
   logic rd_sel_match;
@@ -477,12 +474,11 @@ module sy_dispatch
     end
   end
 
-  // verilator lint_off SYNCASYNCNET
   `SY_ASSERT_KNOWN(ex_valid_known, ex_pkt_q.valid)
   `SY_ASSERT_KNOWN(pkt_valid_known, pkt_i.valid)
   `SY_ASSERT(op_valid_contiguous,
              pkt_i.valid && !pkt_i.exc |-> (pkt_i.op_valid & (pkt_i.op_valid + 1'b1)) == '0)
-  `SY_ASSERT(op_valid_in_width, pkt_i.valid && !pkt_i.exc |-> (pkt_i.op_valid & ~SlotMask) == '0)
+  `SY_ASSERT(op_valid_in_width, pkt_i.valid && !pkt_i.exc |-> (pkt_i.op_valid & ~SLOT_MASK) == '0)
   `SY_ASSERT(vec_pkt_present, redirect_i.valid && redirect_i.vec |-> vec_pkt_i.valid)
   `SY_ASSERT(vec_held_current,
              redirect_i.valid && redirect_i.vec |-> vec_exc_q == src_exc_now[1] &&
@@ -490,7 +486,6 @@ module sy_dispatch
   `SY_ASSERT(stall_only_with_packet, ex_stall_i |-> ex_pkt_q.valid)
   `SY_ASSERT(stall_holds, ex_stall_i && !redirect_i.valid |=> $stable(ex_pkt_q))
   `SY_ASSERT(rd_sel_current, ex_pkt_q.valid |-> rd_sel_match)
-  // verilator lint_on SYNCASYNCNET
 `endif
 
 endmodule
