@@ -37,7 +37,7 @@ module sy_sls
     input logic [XLEN-1:0] dtcm_rdata_i,
     output logic vext_req_o,
     output logic [VREG_AW-1:0] vext_vs_o,
-    output logic [$clog2(VLEN/32)-1:0] vext_word_o,
+    output logic [$clog2(VLEN/XLEN)-1:0] vext_word_o,
     input logic [XLEN-1:0] vext_data_i,
     output sy_axi_pkg::m_req_t m_axi_req_o,
     input sy_axi_pkg::m_rsp_t m_axi_rsp_i,
@@ -56,8 +56,7 @@ module sy_sls
   typedef enum logic [1:0] {
     AX_IDLE,
     AX_WAIT,  // request out, response pending
-    AX_DONE,  // response in, packet may commit or fault
-    AX_DRAIN  // packet flushed, response still to come
+    AX_DONE   // response in, packet may commit or fault
   } ax_state_e;
 
   typedef struct packed {
@@ -210,18 +209,13 @@ module sy_sls
         end
         AX_WAIT: begin
           if (axi_done) begin
-            ax_state_q <= redirect_i.valid ? AX_IDLE : AX_DONE;
+            ax_state_q <= AX_DONE;
             ax_err_q   <= axi_err;
             ax_rdata_q <= axi_rdata;
-          end else if (redirect_i.valid) begin
-            ax_state_q <= AX_DRAIN;
           end
         end
         AX_DONE: begin
           if (commit_i || redirect_i.valid) ax_state_q <= AX_IDLE;
-        end
-        default: begin
-          if (axi_done) ax_state_q <= AX_IDLE;
         end
       endcase
     end
@@ -318,7 +312,7 @@ module sy_sls
 
   assign vext_req_o  = ex2_q.valid && ex2_q.src == SRC_VEXT;
   assign vext_vs_o   = ex2_q.vs;
-  assign vext_word_o = ex2_q.addr[VBYTE_AW-1:2];
+  assign vext_word_o = ex2_q.addr[VBYTE_AW-1:$clog2(XLEN/8)];
 
   // EX3
   ex3_t            ex3_q;
@@ -376,7 +370,6 @@ module sy_sls
     else bank_wait_q <= ex2_stall ? bank_wait_q + 3'd1 : 3'd0;
   end
 
-  // verilator lint_off SYNCASYNCNET
   `SY_ASSERT_NEVER(commit_while_held, commit_i && hold_o)
   `SY_ASSERT_NEVER(push_into_stall, ex2_push && ex2_stall)
   `SY_ASSERT_NEVER(commit_misaligned, commit_i && pass && is_mem && misaligned)
@@ -391,7 +384,6 @@ module sy_sls
   `SY_ASSERT(to_dtcm_exact, op_i.valid && is_mem |-> to_dtcm == (addr[XLEN-1:DTCM_AW] == '0))
   `SY_ASSERT(off_short,
              op_i.valid |-> op_i.off[XLEN-1:DTCM_AW] == {(XLEN - DTCM_AW) {off_negative}})
-  // verilator lint_on SYNCASYNCNET
 `endif
 
 endmodule
