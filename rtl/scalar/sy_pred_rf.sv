@@ -1,4 +1,6 @@
 // Predicate file, eight single-bit predicates.
+`include "sy_assert.svh"
+
 module sy_pred_rf
   import sy_pkg::*;
 #(
@@ -34,5 +36,15 @@ module sy_pred_rf
   end
 
   assign preds_o = preds_q;
+
+  // ASSERTIONS
+  // Two passing writes to one predicate are a collision, and the packet never commits.
+`ifndef SYNTHESIS
+  for (genvar i = 0; i < N_WR; i++) begin : g_port_check
+    for (genvar j = i + 1; j < N_WR; j++) begin : g_pair
+      `SY_ASSERT_NEVER(write_ports_collide, (wr_i[i].we & wr_i[j].we) != '0)
+    end
+  end
+`endif
 
 endmodule
