@@ -109,7 +109,6 @@ module sy_axi_master
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // verilator lint_off SYNCASYNCNET
   `SY_ASSERT_NEVER(start_while_busy, start_i && busy_o)
   `SY_ASSERT_KNOWN(r_valid_known, m_axi_rsp_i.r_valid)
   `SY_ASSERT_KNOWN(b_valid_known, m_axi_rsp_i.b_valid)
@@ -125,7 +124,6 @@ module sy_axi_master
   `SY_ASSERT(w_held, m_axi_req_o.w_valid && !m_axi_rsp_i.w_ready |=> m_axi_req_o.w_valid && $stable
                      (m_axi_req_o.w))
   `SY_ASSERT(strb_in_lane, m_axi_req_o.w_valid |-> m_axi_req_o.w.strb != STRB_W'(0))
-  // verilator lint_on SYNCASYNCNET
 `endif
 
 endmodule

@@ -157,14 +157,11 @@ module sy_branch
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // The reset in disable iff is no synchronous use of it.
-  // verilator lint_off SYNCASYNCNET
   `SY_ASSERT_NEVER(commit_while_held, commit_i && hold_o)
   `SY_ASSERT_NEVER(branch_inside_shadow, commit_i && taken && (count_q != '0))
   `SY_ASSERT_NEVER(branch_without_room,
                    commit_i && is_branch && (vq_free_i < FREE_W'(BR_DELAY + 1)))
   `SY_ASSERT_KNOWN(hold_known, hold_o)
-  // verilator lint_on SYNCASYNCNET
 `endif
 
 endmodule

@@ -122,14 +122,12 @@ module sy_scalar_rf
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // verilator lint_off SYNCASYNCNET
   for (genvar r = 0; r < NUM_SREGS; r++) begin : g_check
     `SY_ASSERT(one_winner, $onehot0(win_q[r]) && keep_q[r] == (win_q[r] == '0))
   end
   for (genvar i = 0; i < N_RD; i++) begin : g_check_rd
     `SY_ASSERT(rd_sel_onehot, $onehot0(rd_sel_i[i]))
   end
-  // verilator lint_on SYNCASYNCNET
 `endif
 
 endmodule

@@ -106,15 +106,12 @@ module sy_vcap
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // The reset in disable iff is no synchronous use of it.
-  // verilator lint_off SYNCASYNCNET
   `SY_ASSERT_NEVER(push_without_commit, push_o && !commit_i)
   `SY_ASSERT_KNOWN(push_known, push_o)
   for (genvar k = 0; k < N_VLS; k++) begin : g_assert_vls
     `SY_ASSERT_NEVER(new_address,
                      ex_valid_i && vls_i[k].valid && vls_i[k].is_mem && vls_i[k].s0_new)
   end
-  // verilator lint_on SYNCASYNCNET
 `endif
 
 endmodule
