@@ -46,12 +46,9 @@ module sy_valu
     ctrl_i.sel_logic
   };
 
-  // The reset only disables the checks and is never sampled as data.
-  // verilator lint_off SYNCASYNCNET
   `SY_ASSERT_NEVER(TwoSources, valid_i && !$onehot0(sources))
   `SY_ASSERT_NEVER(OneWidth, valid_i && !$onehot({ctrl_i.elem8, ctrl_i.elem16, ctrl_i.elem32}))
   `SY_ASSERT_NEVER(AbsOutsideSum, valid_i && ctrl_i.sel_abs && !ctrl_i.sel_sum)
-  // verilator lint_on SYNCASYNCNET
 `endif
 
 endmodule

@@ -197,13 +197,10 @@ module sy_valu_decode
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // The reset only disables the checks and is never sampled as data.
-  // verilator lint_off SYNCASYNCNET
-  `SY_ASSERT_NEVER(UndefinedMajor, valid_i && major_i == 3'd7)
+  `SY_ASSERT_NEVER(UndefinedMajor, valid_i && major_i > MJ_VLOGIC)
   `SY_ASSERT_NEVER(UndefinedArith, valid_i && major_i == MJ_VARITH && body_i[3:0] > VA_MAXU)
   `SY_ASSERT_NEVER(UndefinedLogic, valid_i && major_i == MJ_VLOGIC && body_i[2:0] > VL_NOT)
-  `SY_ASSERT_NEVER(CountRange, valid_i && count_i > 6'd33)
-  // verilator lint_on SYNCASYNCNET
+  `SY_ASSERT_NEVER(CountRange, valid_i && count_i > VALU_COUNT_W'(VALU_WORD_W + 1))
 `endif
 
 endmodule

@@ -6,7 +6,7 @@ module sy_vissue_rf
 #(
     parameter  int unsigned VLEN    = 128,
     localparam int unsigned VBYTES  = VLEN / 8,
-    localparam int unsigned WORD_AW = $clog2(VLEN / 32)
+    localparam int unsigned WORD_AW = $clog2(VLEN / XLEN)
 ) (
     input  logic                 clk_i,
     input  logic                 rst_ni,
@@ -131,8 +131,6 @@ module sy_vissue_rf
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // The reset only disables the checks and is never sampled as data.
-  // verilator lint_off SYNCASYNCNET
   `SY_ASSERT(ValuSelectOneHot, $onehot0(valu_sel_i))
 
   for (genvar p = 0; p < N_VWR; p++) begin : g_port_check
@@ -140,7 +138,6 @@ module sy_vissue_rf
       `SY_ASSERT_NEVER(WritePortsCollide, |(wr_sel[p] & wr_sel[q]))
     end
   end
-  // verilator lint_on SYNCASYNCNET
 `endif
 
 endmodule

@@ -101,11 +101,8 @@ module sy_vperm
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // The reset only disables the checks and is never sampled as data.
-  // verilator lint_off SYNCASYNCNET
   `SY_ASSERT_NEVER(UndefinedMajor, valid_i && major_i > MJ_VLPLOG)
   `SY_ASSERT_NEVER(UndefinedPlog, valid_i && major_i == MJ_VLPLOG && body_i[2:0] > PLOG_MOV)
-  // verilator lint_on SYNCASYNCNET
 `endif
 
 endmodule

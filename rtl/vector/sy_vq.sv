@@ -114,9 +114,6 @@ module sy_vq
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // The reset only disables the checks and is never sampled as data.
-  // verilator lint_off SYNCASYNCNET
-
   // REFERENCE QUEUE
   // Every accepted push is copied into the reference slot of its push count,
   // and every pop must return the copy of its pop count, so an entry that is
@@ -256,7 +253,6 @@ module sy_vq
   `SY_COVER(Filled, full_o)
   `SY_COVER(PushPopAtOnce, push && pop)
   `SY_COVER(WrapAround, push && wr_ptr_q == LAST_PTR)
-  // verilator lint_on SYNCASYNCNET
 `endif
 
 endmodule
