@@ -54,9 +54,6 @@ module sy_dma_fifo #(
   assign full_o  = count_q == CNT_W'(DEPTH);
 
   // ASSERTIONS
-  // The assertions disable on rst_ni, which Verilator reads as a synchronous use
-  // of the asynchronous reset.
-  // verilator lint_off SYNCASYNCNET
 `ifndef SYNTHESIS
   `SY_ASSERT_NEVER(push_when_full, push_i && full_o)
   `SY_ASSERT_NEVER(pop_when_empty, pop_i && empty_o)

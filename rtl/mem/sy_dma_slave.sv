@@ -449,9 +449,6 @@ module sy_dma_slave
   end
 
   // ASSERTIONS
-  // The assertions disable on rst_ni, which Verilator reads as a synchronous use
-  // of the asynchronous reset.
-  // verilator lint_off SYNCASYNCNET
 `ifndef SYNTHESIS
   // handshakes of the master
   `SY_ASSERT(aw_held,

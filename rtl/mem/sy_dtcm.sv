@@ -103,7 +103,7 @@ module sy_dtcm
   assign s_row  = s_req_i.addr[POS_W+:ROW_W];
 
   if (WORDS > 1) begin : g_scalar_lanes
-    assign s_word = s_req_i.addr[OFF_W-1:2];
+    assign s_word = s_req_i.addr[OFF_W-1:$clog2(XLEN/8)];
   end else begin : g_scalar_full
     assign s_word = '0;
   end
@@ -111,7 +111,7 @@ module sy_dtcm
   always_comb begin
     s_wdata = {WORDS{s_req_i.wdata}};
     s_be = '0;
-    s_be[s_word*4+:4] = s_req_i.be;
+    s_be[s_word*(XLEN/8)+:XLEN/8] = s_req_i.be;
   end
 
   // DMA BEAT SPLIT
@@ -385,9 +385,6 @@ module sy_dtcm
       d_done_q[WR] == '0 && d_done_q[RD] == '0 && v_done_q == '0 && v_rd_q == '0;
 
   // ASSERTIONS
-  // The assertions disable on rst_ni, which Verilator reads as a synchronous use
-  // of the asynchronous reset.
-  // verilator lint_off SYNCASYNCNET
 `ifndef SYNTHESIS
   // Bounds, each written twice: as a sequence and as a counter for the prover.
   // The DMA requester of a bank waits at most 3 cycles, and so does a scalar

@@ -90,9 +90,6 @@ module sy_tcm_bank #(
   assign rdata_o = ram_rdata;
 
   // ASSERTIONS
-  // The assertions disable on rst_ni, which Verilator reads as a synchronous use
-  // of the asynchronous reset.
-  // verilator lint_off SYNCASYNCNET
 `ifndef SYNTHESIS
   `SY_ASSERT_NEVER(request_in_merge, req_i && merge_q)
   `SY_ASSERT_KNOWN(request_known, req_i)
