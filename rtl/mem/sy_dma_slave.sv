@@ -471,6 +471,23 @@ module sy_dma_slave
       s_axi_req_i.ar_valid && s_axi_req_i.ar.burst == BURST_WRAP |-> s_axi_req_i.ar.len inside {8'd1, 8'd3, 8'd7, 8'd15})
   `SY_ASSERT(w_last_matches, wb_fill |-> w_head.last == (wr_left_q == '0))
 
+  // The address step keeps the upper bits, so an INCR burst must end in its own 4 KiB page.
+  localparam int unsigned PAGE_BYTES = 4096;
+
+  function automatic logic in_page(input logic [11:0] low, input logic [7:0] len,
+                                   input logic [2:0] size, input burst_e burst);
+    logic [15:0] first;
+    logic [15:0] bytes;
+    first = (16'(low) >> size) << size;
+    bytes = (16'(len) + 16'd1) << size;
+    return burst != BURST_INCR || first + bytes <= 16'(PAGE_BYTES);
+  endfunction
+
+  `SY_ASSERT(aw_in_page, s_axi_req_i.aw_valid |-> in_page(
+             s_axi_req_i.aw.addr[11:0], s_axi_req_i.aw.len, s_axi_req_i.aw.size, s_axi_req_i.aw.burst))
+  `SY_ASSERT(ar_in_page, s_axi_req_i.ar_valid |-> in_page(
+             s_axi_req_i.ar.addr[11:0], s_axi_req_i.ar.len, s_axi_req_i.ar.size, s_axi_req_i.ar.burst))
+
   // handshakes of the slave
   `SY_ASSERT(b_held, s_axi_rsp_o.b_valid && !s_axi_req_i.b_ready |=> s_axi_rsp_o.b_valid && $stable
                      (s_axi_rsp_o.b))
