@@ -115,7 +115,6 @@ module sy_vissue
   logic [VBYTES-1:0] lp_data;
 
   logic vmac_issue;
-  logic [VLEN-1:0] vmac_b;
   logic [NUM_VREGS-1:0] vmac_pend;
   logic vmac_busy;
 
@@ -140,7 +139,6 @@ module sy_vissue
       .vls_lp_o        (vls_lp),
       .valu_va_data_i  (valu_va_data),
       .valu_vb_data_i  (valu_vb_data),
-      .vmac_vb_data_i  (vmac_vb_data),
       .valu_lpa_data_i (valu_lpa_data),
       .valu_lpb_data_i (valu_lpb_data),
       .vls_lp_data_i   (vls_lp_data),
@@ -170,7 +168,6 @@ module sy_vissue
       .lp_idx_o        (lp_idx),
       .lp_data_o       (lp_data),
       .vmac_issue_o    (vmac_issue),
-      .vmac_b_o        (vmac_b),
       .vmac_pend_i     (vmac_pend),
       .vmac_busy_i     (vmac_busy),
       .pend_mask_o     (pend_mask_o),
@@ -259,7 +256,8 @@ module sy_vissue
       .major_i    (head_i.vmac.op.major),
       .body_i     (head_i.vmac.op.body),
       .a_i        (vmac_va_data),
-      .b_i        (vmac_b),
+      .b_i        (vmac_vb_data),
+      .scalar_i   (head_i.vmac.s0[LANE_W-1:0]),
       .seq_i      (head_i.seq),
       .vreg_we_o  (wr_we[WR_VMAC]),
       .vreg_idx_o (wr_idx[WR_VMAC]),

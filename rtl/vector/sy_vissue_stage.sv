@@ -29,7 +29,6 @@ module sy_vissue_stage
     output logic        [ LPRED_AW-1:0] vls_lp_o        [N_VLS],
     input  logic        [     VLEN-1:0] valu_va_data_i,
     input  logic        [     VLEN-1:0] valu_vb_data_i,
-    input  logic        [     VLEN-1:0] vmac_vb_data_i,
     input  logic        [   VBYTES-1:0] valu_lpa_data_i,
     input  logic        [   VBYTES-1:0] valu_lpb_data_i,
     input  logic        [   VBYTES-1:0] vls_lp_data_i   [N_VLS],
@@ -63,7 +62,6 @@ module sy_vissue_stage
     output logic        [   VBYTES-1:0] lp_data_o,
     // VMAC issue
     output logic                        vmac_issue_o,
-    output logic        [     VLEN-1:0] vmac_b_o,
     input  logic        [NUM_VREGS-1:0] vmac_pend_i,
     input  logic                        vmac_busy_i,
     // status
@@ -74,7 +72,6 @@ module sy_vissue_stage
 
   localparam int unsigned COUNT_W = 6;
   localparam logic [XLEN-1:0] COUNT_LIMIT = 33;
-  localparam int unsigned LANE_AW = $clog2(MAC_LANES);
 
   // ISSUE (VR)
   logic issue;
@@ -307,24 +304,12 @@ module sy_vissue_stage
   assign lp_data_o     = v1_dec_q.perm ? perm_lp_result_i : alu_flags_i;
 
   // VMAC SLOT (VR)
-  // VMACS and VMACB reach the MAC as a vector whose every lane holds the
-  // multiplier, either rs[15:0] or lane rs of vb.
   op_t vmac_op;
-  logic [LANE_W-1:0] vmac_lane;
 
   assign vmac_op = head_i.vmac.op;
   assign vmac_issue_o = issue && head_i.vmac.live;
   assign vmac_va_o = (vmac_op.major == MJ_VACCR) ? vmac_op.body[17:14] : vmac_op.body[14:11];
   assign vmac_vb_o = vmac_op.body[10:7];
-  assign vmac_lane = vmac_vb_data_i[LANE_W*head_i.vmac.s0[LANE_AW-1:0]+:LANE_W];
-
-  always_comb begin
-    unique case (vmac_op.major)
-      MJ_VMACS: vmac_b_o = {MAC_LANES{head_i.vmac.s0[LANE_W-1:0]}};
-      MJ_VMACB: vmac_b_o = {MAC_LANES{vmac_lane}};
-      default:  vmac_b_o = vmac_vb_data_i;
-    endcase
-  end
 
   assign trc_mac_issue_o = vmac_issue_o && (vmac_op.major <= MJ_VCMUL);
 
@@ -347,11 +332,12 @@ module sy_vissue_stage
 
   assign idle_o = !v1_valid_q && !vmac_busy_i;
 
-  // The destination mask and memory flag serve the scalar side's SYNC, and
-  // the strides and unused scalars of the compute slots are not needed here.
+  // The destination mask and memory flag serve the scalar side's SYNC, the
+  // MAC takes its scalar straight from the head, and the strides and the
+  // unused VALU scalar are not needed here.
   logic unused_head;
   assign unused_head = ^{head_i.dst, head_i.mem, head_i.valu.s1, head_i.vmac.s1,
-                         head_i.vmac.s0[XLEN-1:LANE_W], valu_op.par, valu_op.gnew, valu_op.gen,
+                         head_i.vmac.s0, valu_op.par, valu_op.gnew, valu_op.gen,
                          valu_op.gneg, valu_op.gpred, vmac_op.par, vmac_op.gnew, vmac_op.gen,
                          vmac_op.gneg, vmac_op.gpred, vmac_op.cls};
 

@@ -4,9 +4,10 @@
 module sy_vmac
   import sy_pkg::*;
 #(
-    parameter  int unsigned VLEN  = 128,
-    localparam int unsigned LANES = VLEN / 16,
-    localparam int unsigned ACC_W = LANES * ACC_LANE_W
+    parameter  int unsigned VLEN    = 128,
+    localparam int unsigned LANES   = VLEN / 16,
+    localparam int unsigned LANE_AW = $clog2(LANES),
+    localparam int unsigned ACC_W   = LANES * ACC_LANE_W
 ) (
     input  logic                 clk_i,
     input  logic                 rst_ni,
@@ -15,7 +16,8 @@ module sy_vmac
     input  logic [          2:0] major_i,
     input  logic [         18:0] body_i,
     input  logic [     VLEN-1:0] a_i,          // va, or v of VACCR
-    input  logic [     VLEN-1:0] b_i,          // vb, or the broadcast multiplier
+    input  logic [     VLEN-1:0] b_i,          // vb
+    input  logic [   LANE_W-1:0] scalar_i,     // rs of VMACS and VMACB
     input  logic [    SEQ_W-1:0] seq_i,
     // end of V3: vector register write
     output logic                 vreg_we_o,
@@ -110,6 +112,23 @@ module sy_vmac
     ctrl.acc_write = ctrl.mac || ctrl.write_in || (ctrl.movea && ctrl.clear);
   end
 
+  // MULTIPLIER SELECT (VR)
+  // VMACS and VMACB multiply every lane by one value, rs[15:0] or lane rs of
+  // vb. The select is made here and not in the issue stage, which is laid out
+  // alone and would carry it from port to port.
+  logic [LANE_W-1:0] lane_b;
+  logic [  VLEN-1:0] operand_b;
+
+  assign lane_b = b_i[LANE_W*scalar_i[LANE_AW-1:0]+:LANE_W];
+
+  always_comb begin
+    unique case (major_i)
+      MJ_VMACS: operand_b = {LANES{scalar_i}};
+      MJ_VMACB: operand_b = {LANES{lane_b}};
+      default:  operand_b = b_i;
+    endcase
+  end
+
   // OPERANDS (VR)
   // Lane i has two multipliers. For a complex pair the even lane forms
   // ar*br and ai*bi, the odd lane ar*bi and ai*br. The operands are chosen
@@ -131,7 +150,7 @@ module sy_vmac
 
     always_comb begin
       x0[i] = X_W'($signed(a_i[16*i+:16]));
-      y0[i] = b_i[16*i+:16];
+      y0[i] = operand_b[16*i+:16];
       x1[i] = '0;
       y1[i] = '0;
       unique case (ctrl.mode)
