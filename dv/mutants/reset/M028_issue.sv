@@ -12,22 +12,21 @@ module m028_issue
     input  logic                        head_valid_i,
     output logic                        pop_o,
     output logic                        vls_issue_o,
-    output logic        [   VBYTES-1:0] vls_smask_o     [N_VLS],
+    output logic        [   VBYTES-1:0] vls_smask_o       [N_VLS],
     input  logic                        vls_ready_i,
     output logic        [  VREG_AW-1:0] valu_va_o,
     output logic        [  VREG_AW-1:0] valu_vb_o,
     output logic        [  VREG_AW-1:0] vmac_va_o,
     output logic        [  VREG_AW-1:0] vmac_vb_o,
-    output logic        [  VREG_AW-1:0] vls_vs_o        [N_VLS],
+    output logic        [  VREG_AW-1:0] vls_vs_o          [N_VLS],
     output logic        [ LPRED_AW-1:0] valu_lpa_o,
     output logic        [ LPRED_AW-1:0] valu_lpb_o,
-    output logic        [ LPRED_AW-1:0] vls_lp_o        [N_VLS],
+    output logic        [ LPRED_AW-1:0] vls_lp_o          [N_VLS],
     input  logic        [     VLEN-1:0] valu_va_data_i,
     input  logic        [     VLEN-1:0] valu_vb_data_i,
-    input  logic        [     VLEN-1:0] vmac_vb_data_i,
     input  logic        [   VBYTES-1:0] valu_lpa_data_i,
     input  logic        [   VBYTES-1:0] valu_lpb_data_i,
-    input  logic        [   VBYTES-1:0] vls_lp_data_i   [N_VLS],
+    input  logic        [   VBYTES-1:0] vls_lp_data_i     [N_VLS],
     output logic                        alu_valid_o,
     output valu_ctrl_t                  alu_ctrl_o,
     output logic        [     VLEN-1:0] alu_x_o,
@@ -60,15 +59,15 @@ module m028_issue
     // views of the outputs taken from the scalar fields
     output valu_shift_t                 view_shift_o,
     output logic        [     XLEN-1:0] view_scalar_o,
-    output logic        [     VLEN-1:0] view_vmac_b_o
+    output logic        [   LANE_W-1:0] view_vmac_scalar_o
 );
 
-  vq_entry_t   scrubbed;
-  vq_entry_t   head;
-  valu_shift_t alu_shift;
-  logic        shift;
-  logic [XLEN-1:0] perm_scalar;
-  logic [VLEN-1:0] vmac_b;
+  vq_entry_t              scrubbed;
+  vq_entry_t              head;
+  valu_shift_t            alu_shift;
+  logic                   shift;
+  logic        [XLEN-1:0] perm_scalar;
+  logic                   scalar_read;
 
   m028_scrub u_scrub (
       .entry_i(head_i),
@@ -98,7 +97,6 @@ module m028_issue
       .vls_lp_o        (vls_lp_o),
       .valu_va_data_i  (valu_va_data_i),
       .valu_vb_data_i  (valu_vb_data_i),
-      .vmac_vb_data_i  (vmac_vb_data_i),
       .valu_lpa_data_i (valu_lpa_data_i),
       .valu_lpb_data_i (valu_lpb_data_i),
       .vls_lp_data_i   (vls_lp_data_i),
@@ -128,7 +126,6 @@ module m028_issue
       .lp_idx_o        (lp_idx_o),
       .lp_data_o       (lp_data_o),
       .vmac_issue_o    (vmac_issue_o),
-      .vmac_b_o        (vmac_b),
       .vmac_pend_i     (vmac_pend_i),
       .vmac_busy_i     (vmac_busy_i),
       .pend_mask_o     (pend_mask_o),
@@ -139,9 +136,12 @@ module m028_issue
   // PROOF VIEWS
   // Each view is shown under exactly the condition in which its unit reads
   // the output, as the valu, permute and mac parts state it on their inputs.
+  // The MAC scalar is no stage output. It goes from the head to the MAC as a
+  // wire, so its view is taken from the head that the stage sees.
   assign shift = alu_ctrl_o.sel_right || alu_ctrl_o.sel_left;
   assign view_shift_o = shift ? alu_shift : '0;
   assign view_scalar_o = (perm_major_o == MJ_VWIN) ? perm_scalar : '0;
-  assign view_vmac_b_o = vmac_issue_o ? vmac_b : '0;
+  assign scalar_read = vmac_issue_o && (head.vmac.op.major inside {MJ_VMACS, MJ_VMACB});
+  assign view_vmac_scalar_o = scalar_read ? head.vmac.s0[LANE_W-1:0] : '0;
 
 endmodule

@@ -97,6 +97,7 @@ module m028_mac
     input  logic [         18:0] body_i,
     input  logic [     VLEN-1:0] a_i,
     input  logic [     VLEN-1:0] b_i,
+    input  logic [   LANE_W-1:0] scalar_i,
     input  logic [    SEQ_W-1:0] seq_i,
     output logic                 vreg_we_o,
     output logic [  VREG_AW-1:0] vreg_idx_o,
@@ -110,9 +111,11 @@ module m028_mac
     output logic                 busy_o
 );
 
-  logic [VLEN-1:0] b;
+  logic              read;
+  logic [LANE_W-1:0] scalar;
 
-  assign b = (SCRUB && !issue_i) ? '0 : b_i;
+  assign read   = issue_i && (major_i inside {MJ_VMACS, MJ_VMACB});
+  assign scalar = (SCRUB && !read) ? '0 : scalar_i;
 
   sy_vmac #(
       .VLEN(VLEN)
@@ -123,7 +126,8 @@ module m028_mac
       .major_i    (major_i),
       .body_i     (body_i),
       .a_i        (a_i),
-      .b_i        (b),
+      .b_i        (b_i),
+      .scalar_i   (scalar),
       .seq_i      (seq_i),
       .vreg_we_o  (vreg_we_o),
       .vreg_idx_o (vreg_idx_o),
