@@ -16,8 +16,9 @@ build whole and the blocks with changed RTL were laid out and proved equal on
 ``fa06861``. Every other block has the same RTL on both commits, and its
 layout figures are those of ``ce7065b``. Its last proof is older still, as
 the Equivalence section gives. The split of the vector issue unit came later
-and was synthesized, laid out and proved on ``0081d73``. Each figure names
-its make target and commit.
+and was synthesized, laid out and proved on ``0081d73``. The runs after the
+MAC select moved into the MAC are in section Issue stage without the MAC
+select. Each figure names its make target and commit.
 
 Constraints
 -----------
@@ -586,7 +587,8 @@ The fewer ports give a smaller core, and the reference pin
 between the two port budgets and spends most of it on wire and rebuffering.
 In the core this select lies between the queue head register and the MAC's
 V1 registers and is timed whole by the synthesis of the whole builds. The
-miss is listed as a known issue.
+select was moved into the MAC on ``ad277ef``, and the stage passes since
+(section Issue stage without the MAC select).
 
 The fetch-buffer stale marks were merged after that, as ``7a127e6``, and
 change the front end again. On that commit the three fetch runs were
@@ -1175,6 +1177,181 @@ to them. The issue stage is proved although its layout misses hold.
      - 4
      - 6
 
+Issue stage without the MAC select
+----------------------------------
+
+From ``ad277ef`` on, the MAC multiplier of VMACS and VMACB (``rs[15:0]``, or
+lane ``rs`` of ``vb``, in every lane) is selected in the VR operand logic of
+``sy_vmac`` and no longer in ``sy_vissue_stage``. The stage loses the ports
+``vmac_b_o`` and ``vmac_vb_data_i``, and the MAC takes ``rs[15:0]`` from the
+queue head on ``scalar_i`` and the register read of ``vb`` on ``b_i``. No
+register moved. The runs below were made on ``1e6d20c``, whose RTL is that of
+``ad277ef``, each by its own target, one at a time on a machine with a load
+average between 30 and 47.
+
+We proved the old and new RTL of ``sy_vissue`` equal in two ways, by hand
+and outside any target:
+
+- Yosys' equivalence passes (``equiv_make``, ``equiv_struct``,
+  ``equiv_simple``, ``equiv_induct``) pair every register and output of the
+  RTL of ``213c6e0`` and ``ad277ef`` by name, with the unchanged VALU,
+  permute unit, register file and VALU decode read as black boxes on both
+  sides. Every pair was proved equal with 128-bit and with 256-bit vectors
+  (13,468 and 25,716 pairs). The same check on a copy whose VMACB select
+  swaps neighbouring lanes fails on the 128 bits of the MAC's multiplier
+  operand ``u_vmac.y0`` (run with 128-bit vectors). The run with 1,024-bit
+  vectors was stopped after 16 minutes, with 3,836 of the 90,917 pairs that
+  needed the solver done.
+- At full size the equivalence checker proved the netlist of the large
+  ``sy_vissue`` run below against a reference written from the RTL of
+  ``213c6e0``, with the mode and synthesis hints of the first step of ``make
+  equiv`` (exit 0, 9,986 compare points, 2,285 s). The hints came from the
+  same run repeated with ``SYNTH_STAGED=large/sy_vissue``, which wrote the
+  same netlist. The checker refuses RTL as its candidate, so it could not
+  compare the two RTL versions directly.
+
+.. list-table:: Synthesis on ``1e6d20c``, ``make build/synth/<build>/<unit>/run.ok``
+   :header-rows: 1
+
+   * - Run
+     - Worst path
+     - Slack (ps)
+     - Estimate (ps)
+     - Cells
+   * - large ``sy_vissue_stage``
+     - ``head_i[408]`` to ``valu_va_o[0]``
+     - 363.1
+     - 120.6
+     - 19,830
+   * - large ``sy_vmac``
+     - ``v1_y1_q[418]`` to ``v2_low1_q[674]``
+     - 74.0
+     - 37.1
+     - 251,209
+   * - large-v128 ``sy_vmac``
+     - ``v1_y0_q[82]`` to ``v2_low0_q[149]``
+     - 111.5
+     - 0.7
+     - 30,851
+   * - large ``sy_vissue``
+     - ``u_vmac.v1_x1_q[999]`` to ``u_vmac.v2_high1_q[1473]``
+     - -207.0
+     - 0.4
+     - 565,730
+
+In the large ``sy_vmac`` the select lies on the paths from its inputs to the
+V1 registers. Timed from each port on the netlist of that run, the worst path
+from ``scalar_i`` runs to ``v1_y0_q[12]`` with 824.1 ps and the worst from
+``b_i`` to ``v1_y0_q[45]`` with 1,116.1 ps, by the ideal clock. In the large
+``sy_vissue`` the path from the queue head through the read of ``vb`` and the
+select, ``head_i[301]`` to ``u_vmac.v1_y0_q[41]``, has 442.2 ps. The tightest
+path from the head is the read of ``va`` into ``u_vmac.v1_x0_q[1085]``
+(31.0 ps, 39.5 ps by the estimate), as before the change. The large
+``sy_vissue`` gave -202.9 and 2.1 ps on ``0081d73``, with the same V1 to V2
+paths of the MAC at the top.
+
+.. list-table:: Layout on ``1e6d20c``, ``make build/pnr/<build>/<unit>/flow.ok``
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - Area (um2)
+     - Utilization
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+     - DRC
+     - Unrouted
+     - Result
+   * - large ``sy_vissue_stage``
+     - 36,338
+     - 4,005
+     - 3%
+     - 549.5
+     - 2.7
+     - 743.0
+     - 0.7
+     - 0
+     - 0
+     - pass
+   * - large-v128 ``sy_vmac``
+     - 33,399
+     - 4,539
+     - 48%
+     - 400.7
+     - 22.6
+     - 1041.5
+     - 6.2
+     - 0
+     - 0
+     - pass
+
+The issue stage now meets setup and hold at both corners. Its worst setup
+path runs from ``head_i`` to the VALU read address ``valu_va_o[1]``. Hold is
+tightest on ``vmac_vb_o[3]``, a wire from ``head_i`` to the output with no
+cell between them, as the ``vls_op_o`` wire that missed hold on ``0081d73``,
+and it passes with 0.7 ps at the fast corner. The MAC with 128-bit vectors
+holds the select with 8 lanes and gives figures close to those of
+``ce7065b`` (433.1, 32.1, 1062.6 and 12.0 ps).
+
+.. list-table:: Equivalence on ``1e6d20c``, ``make build/equiv/<build>/<unit>/equiv.ok``
+   :header-rows: 1
+
+   * - Block
+     - Step
+     - Compare points
+     - Result
+     - Wall time (s)
+   * - large ``sy_vissue_stage``
+     - synthesis against RTL
+     - 6,106
+     - equivalent (exit 0)
+     - 31
+   * - large ``sy_vissue_stage``
+     - layout against synthesis
+     - 15,336
+     - equivalent (exit 0)
+     - 8
+   * - large-v128 ``sy_vmac``
+     - synthesis against RTL
+     - 570
+     - equivalent (exit 0)
+     - 68
+   * - large-v128 ``sy_vmac``
+     - layout against synthesis
+     - 10,864
+     - equivalent (exit 0)
+     - 11
+
+The small build whole was synthesized on ``1e6d20c`` by ``make
+build/synth/small/sy_dsp/run.ok``, and the RTL of ``213c6e0``, the commit
+before the change, by the same rule with ``RTL_DIR`` and ``WORK_DIR`` set to
+a copy of it. The two netlists differ, so the layout of the small build on
+``fa06861`` does not stand for this RTL, and the small build whole was not
+laid out again. Both runs meet the estimate and miss by the ideal clock on
+front-end paths, whose RTL is the same in both, so the difference between
+them comes from synthesis and not from the change.
+
+.. list-table:: Small build whole, ``make build/synth/small/sy_dsp/run.ok``
+   :header-rows: 1
+
+   * - RTL
+     - Worst path
+     - Slack (ps)
+     - Estimate (ps)
+     - Cells
+   * - ``1e6d20c``
+     - ``u_dispatch.ex_pkt_q[376]`` to ``u_fetch.fetch_line_q[9]``
+     - -430.7
+     - 49.9
+     - 165,441
+   * - ``213c6e0``
+     - ``u_fetch.fb_count_q[2]`` to ``u_fetch.u_pa.u_loop.loop_q[54]``
+     - -326.4
+     - 8.3
+     - 165,560
+
 Netlist checks
 --------------
 
@@ -1466,6 +1643,11 @@ What was not run
   fetch at four slots was not laid out.
 - The large ``sy_vlsu``, the fetch buffer and line select at eight slots, and
   the vector register file at full size have no layout in the large build.
+  Nor has the MAC at full size, which holds the VMACB lane select with 64
+  lanes since ``ad277ef``.
+- After the MAC select moved, only the issue stage and the MAC with 128-bit
+  vectors were laid out and proved. The small build whole was synthesized but
+  not laid out.
 - No layout was checked by a DRC deck beyond the router's own checks, and no
   LVS was run. The netlist checks ran on the synthesized netlist, not on the
   routed one.
