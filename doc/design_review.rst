@@ -176,5 +176,5 @@ that covers it, or says that none exists yet.
    * - 32
      - Proposed change: the MAC multiplier select of VMACS and VMACB moves from the issue stage into the VR operand logic of the MAC, with no register moved. The review found no functional fault in the cases it worked (VMACS, VMACB and VMAC back to back on one accumulator, each after a write to its ``vb``, ``.new`` lane numbers, a load-store stall in the issue cycle, SYNC on a VMOVA result, flush, interrupt entry and reset with MAC ops in flight). The plan would close the setup miss of the issue stage on that block's layout alone, which no longer holds the path, while the MAC is laid out only with 128-bit vectors, where the select has 8 lanes instead of 64.
      - low
-     - The full-size runs were added: synthesis of the large MAC with the worst paths from ``scalar_i`` and ``b_i`` to its V1 registers, synthesis of the large ``sy_vissue``, the layout and both equivalence steps of the MAC with 128-bit vectors beside those of the issue stage, the old and new RTL of ``sy_vissue`` proved equal with 128-bit and 256-bit vectors, and the old RTL proved against the netlist of the new one at full size. The small build whole was synthesized before and after the change. The netlists differ, so its layout of an earlier commit is no longer taken for this RTL.
+     - The full-size runs were added: synthesis of the large MAC with the worst paths from ``scalar_i`` and ``b_i`` to its V1 registers, synthesis of the large ``sy_vissue``, the layout and both equivalence steps of the MAC with 128-bit vectors beside those of the issue stage, the old and new RTL of ``sy_vissue`` proved equal with 128-bit, 256-bit and 512-bit vectors, and the old RTL proved against the netlist of the new one at full size. The small build whole was synthesized before and after the change. The netlists differ, so its layout of an earlier commit is no longer taken for this RTL.
      - ``make build/synth/large/sy_vmac/run.ok``, ``make build/synth/large/sy_vissue/run.ok``, ``make build/pnr/large-v128/sy_vmac/flow.ok``, ``make build/equiv/large-v128/sy_vmac/equiv.ok``, ``make build/equiv/large/sy_vissue_stage/equiv.ok``, ``make build/synth/small/sy_dsp/run.ok``, the equivalence of the old and new ``sy_vissue`` (Timing, section Issue stage without the MAC select), and ``vmac``, ``fir``, ``fir_dma`` and the kernel tests

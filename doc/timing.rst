@@ -1196,8 +1196,8 @@ and outside any target:
   ``equiv_simple``, ``equiv_induct``) pair every register and output of the
   RTL of ``213c6e0`` and ``ad277ef`` by name, with the unchanged VALU,
   permute unit, register file and VALU decode read as black boxes on both
-  sides. Every pair was proved equal with 128-bit and with 256-bit vectors
-  (13,468 and 25,716 pairs). The same check on a copy whose VMACB select
+  sides. Every pair was proved equal with 128-bit, 256-bit and 512-bit
+  vectors (13,468, 25,716 and 50,212 pairs, the last in 44 minutes). The same check on a copy whose VMACB select
   swaps neighbouring lanes fails on the 128 bits of the MAC's multiplier
   operand ``u_vmac.y0`` (run with 128-bit vectors). The run with 1,024-bit
   vectors was stopped after 16 minutes, with 3,836 of the 90,917 pairs that
