@@ -193,3 +193,8 @@ that covers it, or says that none exists yet.
      - low
      - The built form holds per byte the position, two carry bits (three terms meet below the row boundary) and two row parts: 464 bits on the small build against 256 before, 1,856 on the mid-span against 1,088, and 3,840 on the large against 2,304. Synthesis merges the row copies of one term, and the large unit holds 8,288 registers against 9,267 before the change.
      - ``make build/synth/large/sy_vlsu/run.ok`` (register count in its results)
+   * - 36
+     - Proposed change: the MAC multiplier select of VMACS and VMACB moves from the issue stage into the VR operand logic of the MAC, with no register moved. The review found no functional fault in the cases it worked (VMACS, VMACB and VMAC back to back on one accumulator, each after a write to its ``vb``, ``.new`` lane numbers, a load-store stall in the issue cycle, SYNC on a VMOVA result, flush, interrupt entry and reset with MAC ops in flight). The plan would close the setup miss of the issue stage on that block's layout alone, which no longer holds the path, while the MAC is laid out only with 128-bit vectors, where the select has 8 lanes instead of 64.
+     - low
+     - The full-size runs were added: synthesis of the large MAC with the worst paths from ``scalar_i`` and ``b_i`` to its V1 registers, synthesis of the large ``sy_vissue``, the layout and both equivalence steps of the MAC with 128-bit vectors beside those of the issue stage, the old and new RTL of ``sy_vissue`` proved equal with 128-bit, 256-bit and 512-bit vectors, and the old RTL proved against the netlist of the new one at full size. The small build whole was synthesized before and after the change. The netlists differ, so its layout of an earlier commit is no longer taken for this RTL.
+     - ``make build/synth/large/sy_vmac/run.ok``, ``make build/synth/large/sy_vissue/run.ok``, ``make build/pnr/large-v128/sy_vmac/flow.ok``, ``make build/equiv/large-v128/sy_vmac/equiv.ok``, ``make build/equiv/large/sy_vissue_stage/equiv.ok``, ``make build/synth/small/sy_dsp/run.ok``, the equivalence of the old and new ``sy_vissue`` (Timing, section Issue stage without the MAC select), and ``vmac``, ``fir``, ``fir_dma`` and the kernel tests
