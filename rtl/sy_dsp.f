@@ -8,8 +8,11 @@ common/sy_sync.sv
 
 fetch/sy_fetch_align.sv
 fetch/sy_fetch_itcm.sv
+fetch/sy_fetch_loop_state.sv
 fetch/sy_fetch_loop.sv
 fetch/sy_fetch_lookup.sv
+fetch/sy_fetch_predecode.sv
+fetch/sy_fetch_queue.sv
 fetch/sy_fetch_pa.sv
 fetch/sy_fetch.sv
 fetch/sy_loop_buffer.sv

@@ -63,7 +63,7 @@ module sy_fetch
   logic [FB_LINES-1:0][LINE_AW-1:0] fb_tag_q;
   logic [FB_LINES-1:0]              fb_data_valid_q;
   logic [FB_LINES-1:0]              fb_written_q;  // the DMA wrote the line after its fetch
-  logic [FB_LINES-1:0][        1:0] fb_stale_q;  // and loop n must not replay the old words
+  logic [FB_LINES-1:0]              fb_dead_q;  // and a redirect has landed since
   logic [FB_LINES-1:0][ LINE_W-1:0] fb_data_q;
   logic [   FB_AW-1:0]              fb_head_q;
   logic [     FB_AW:0]              fb_count_q;
@@ -83,8 +83,9 @@ module sy_fetch
   logic                             vec_branch_q;
   logic [   SEQ_W-1:0]              vec_seq;
   logic                             pa_empty;
-  logic [         1:0]              loop_settled;
-  logic [         1:0]              loop_setup;
+  logic                             landed;
+  logic                             steer;
+  logic [ LINE_AW-1:0]              steer_line;
 
   assign dma_line = itcm_dma_req_i.addr[LINE_SHIFT+:LINE_AW];
 
@@ -97,7 +98,7 @@ module sy_fetch
       .rst_ni         (rst_ni),
       .fb_tag_i       (fb_tag_q),
       .fb_data_valid_i(fb_data_valid_q),
-      .fb_stale_i     (fb_stale_q),
+      .fb_dead_i      (fb_dead_q),
       .fb_data_i      (fb_data_q),
       .fb_head_i      (fb_head_q),
       .fb_count_i     (fb_count_q),
@@ -112,10 +113,9 @@ module sy_fetch
       .follow_ret_ok_o(follow_ret_ok),
       .follow_end_o   (follow_end),
       .follow_start_o (follow_start),
-      .lb_inval_i     (dma_write),
-      .lb_dma_line_i  (dma_line),
-      .settled_o      (loop_settled),
-      .setup_o        (loop_setup),
+      .landed_o       (landed),
+      .steer_o        (steer),
+      .steer_line_o   (steer_line),
       .vec_next_pc_i  (vec_next_pc),
       .vec_branch_i   (vec_branch_q),
       .vec_seq_o      (vec_seq),
@@ -150,10 +150,13 @@ module sy_fetch
   logic [LINE_AW-1:0] fetch_line;
   logic               fetch_to_buffer;
   logic               fetch_gnt;
+  logic               steer_q;  // a moved loop boundary waits for F0
+  logic [LINE_AW-1:0] steer_line_q;
+  logic               steer_now;
 
   assign target_now = target_fetch && !redirect_i.valid;
   assign flush      = redirect_i.valid || (resteer && !target_fetch);
-  assign truncate   = target_now;
+  assign truncate   = target_now || steer_now;
   assign seq_room   = fb_count_q <= (FB_AW + 1)'(FB_LINES - 2);
 
   always_comb begin
@@ -170,10 +173,14 @@ module sy_fetch
 
   // The vector line goes ahead of a PA refetch, which keeps its line in
   // fetch_line_q as when the DMA wins, so that entry waits only for the ITCM.
+  // A moved loop boundary comes next. It keeps the lines of the packets
+  // still to leave PA, as a taken branch does, and fetches from the new
+  // start, or from the line of an earlier end for the loop exit.
   always_comb begin
     early_req       = 1'b0;
     early_line      = fetch_line_q;
     early_to_buffer = 1'b0;
+    steer_now       = 1'b0;
     if ((vec_new || vec_pend_q) && !redirect_i.valid) begin
       early_req  = 1'b1;
       early_line = vec_new ? vec_addr_i[LINE_SHIFT+:LINE_AW] : vec_addr_q[LINE_SHIFT+:LINE_AW];
@@ -181,9 +188,28 @@ module sy_fetch
       early_req       = 1'b1;
       early_line      = jump_line;
       early_to_buffer = 1'b1;
+    end else if (steer_q && run_q && !redirect_i.valid) begin
+      early_req       = 1'b1;
+      early_line      = steer_line_q;
+      early_to_buffer = 1'b1;
+      steer_now       = 1'b1;
     end else if (run_q && !redirect_i.valid && seq_room) begin
       early_req       = 1'b1;
       early_to_buffer = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      steer_q      <= 1'b0;
+      steer_line_q <= '0;
+    end else if (redirect_i.valid) begin
+      steer_q <= 1'b0;
+    end else if (steer) begin
+      steer_q      <= 1'b1;
+      steer_line_q <= steer_line;
+    end else if (steer_now && !target_now) begin
+      steer_q <= 1'b0;
     end
   end
 
@@ -259,7 +285,7 @@ module sy_fetch
 
   // A taken branch truncates the buffer and may drop followed start lines, so
   // a back-edge can be followed again after it.
-  assign early_followed = redirect_i.valid ? 2'b00 : followed_q;
+  assign early_followed = (redirect_i.valid || steer_now) ? 2'b00 : followed_q;
   assign followed = target_now ? 2'b00 : early_followed;
 
   assign early_plain = follow_pick(
@@ -302,6 +328,8 @@ module sy_fetch
       fetch_line_q <= target_line;
     end else if (jump) begin
       fetch_line_q <= jump_line;
+    end else if (steer_now) begin
+      fetch_line_q <= steer_line_q;
     end
   end
 
@@ -331,27 +359,25 @@ module sy_fetch
 
   // DMA WRITE MARKS
   // A DMA write marks every copy of its line, including one whose data is
-  // still on its way, and only a later fetch into the entry clears the mark.
-  // A loop running on a setup that committed before the write may replay the
-  // old words, so the write marks the line stale only for the other loop. A
-  // setup that leaves PA or commits later takes over every earlier write.
+  // still on its way. The copy serves on until a redirect lands in PA, so
+  // that the delay packets keep their lines, and is dead from then on. Only
+  // a later fetch into the entry clears both marks.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fb_written_q <= '0;
-      fb_stale_q   <= '0;
+      fb_dead_q    <= '0;
     end else begin
       for (int unsigned e = 0; e < FB_LINES; e++) begin
         logic hit;
         hit = dma_write && fb_tag_q[e] == dma_line;
         fb_written_q[e] <= fb_written_q[e] || hit;
-        fb_stale_q[e] <= fb_stale_q[e] | ({2{hit}} & ~loop_settled) |
-                         (loop_setup & {2{fb_written_q[e] || hit}});
+        fb_dead_q[e]    <= fb_dead_q[e] || (landed && (fb_written_q[e] || hit));
       end
       if (fetch_gnt && fetch_to_buffer) begin
         fb_written_q[tail]           <= 1'b0;
         fb_written_q[tail+FB_AW'(1)] <= 1'b0;
-        fb_stale_q[tail]             <= '0;
-        fb_stale_q[tail+FB_AW'(1)]   <= '0;
+        fb_dead_q[tail]              <= 1'b0;
+        fb_dead_q[tail+FB_AW'(1)]    <= 1'b0;
       end
     end
   end

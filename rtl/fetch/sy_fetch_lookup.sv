@@ -18,7 +18,7 @@ module sy_fetch_lookup
     // fetch buffer entries, the stream starting at the head
     input logic [FB_LINES-1:0][LINE_AW-1:0] fb_tag_i,
     input logic [FB_LINES-1:0] fb_data_valid_i,
-    input logic [FB_LINES-1:0][1:0] fb_stale_i,
+    input logic [FB_LINES-1:0] fb_dead_i,  // a copy read before the last redirect, written since
     input logic [FB_LINES-1:0][LINE_W-1:0] fb_data_i,
     input logic [FB_AW-1:0] fb_head_i,
     input logic [FB_AW:0] fb_count_i,
@@ -32,8 +32,6 @@ module sy_fetch_lookup
     output logic next_valid_o,
     output logic next_in_use_o,
     output logic next_tag_ok_o,
-    output logic [1:0] line_stale_o,  // loops that must not capture the packet's line
-    output logic [1:0] next_stale_o,
     output logic cross_o,  // the packet runs into the next line
     output logic delay_lines_ok_o,  // the lines of this packet and the next are in
     output logic ctl_o,  // the packet holds a control op
@@ -89,9 +87,9 @@ module sy_fetch_lookup
       in_use[e] = (FB_AW + 1)'(rel) < fb_count_i;
       next_in_stream[e] = (FB_AW + 1)'(rel) + (FB_AW + 1)'(1) < fb_count_i;
       third_in_stream[e] = (FB_AW + 1)'(rel) + (FB_AW + 1)'(2) < fb_count_i;
-      tag_hit[e] = fb_tag_i[e] == pc_line;
-      next_line[e] = fb_tag_i[e1] == fb_tag_i[e] + LINE_AW'(1);
-      third_line[e] = fb_tag_i[e2] == fb_tag_i[e] + LINE_AW'(2);
+      tag_hit[e] = fb_tag_i[e] == pc_line && !fb_dead_i[e];
+      next_line[e] = fb_tag_i[e1] == fb_tag_i[e] + LINE_AW'(1) && !fb_dead_i[e1];
+      third_line[e] = fb_tag_i[e2] == fb_tag_i[e] + LINE_AW'(2) && !fb_dead_i[e2];
       line_ops = fb_data_i[e];
       cross_from[e] = pc_offset != '0;
       two_end_here[e] = 1'b0;
@@ -207,8 +205,6 @@ module sy_fetch_lookup
   logic                next_valid;
   logic                next_in_use;
   logic                next_tag_ok;
-  logic [         1:0] line_stale;
-  logic [         1:0] next_stale;
   logic                crosses;
   logic                delay_lines_ok;
   logic                fifo_ctl;
@@ -224,8 +220,6 @@ module sy_fetch_lookup
     next_valid     = 1'b0;
     next_in_use    = 1'b0;
     next_tag_ok    = 1'b0;
-    line_stale     = '0;
-    next_stale     = '0;
     crosses        = 1'b0;
     delay_lines_ok = 1'b0;
     fifo_ctl       = 1'b0;
@@ -238,8 +232,6 @@ module sy_fetch_lookup
       next_valid |= sel1[e] && fb_data_valid_i[e];
       next_in_use |= sel0[e] && next_in_stream[e];
       next_tag_ok |= sel0[e] && next_line[e];
-      line_stale |= {2{sel0[e]}} & fb_stale_i[e];
-      next_stale |= {2{sel1[e]}} & fb_stale_i[e];
       crosses |= sel0[e] && cross_from[e];
       delay_lines_ok |= sel0[e] &&
           (two_end_here[e] ||
@@ -262,8 +254,6 @@ module sy_fetch_lookup
   assign next_valid_o     = next_valid;
   assign next_in_use_o    = next_in_use;
   assign next_tag_ok_o    = next_tag_ok;
-  assign line_stale_o     = line_stale;
-  assign next_stale_o     = next_stale;
   assign cross_o          = crosses;
   assign delay_lines_ok_o = delay_lines_ok;
   assign ctl_o            = fifo_ctl;

@@ -1,4 +1,4 @@
-// Hardware loop state and back-edge decisions of packet assembly.
+// Hardware loop decisions of packet assembly: back-edges, capture slots and hints for F0.
 `include "sy_assert.svh"
 
 module sy_fetch_loop
@@ -43,19 +43,16 @@ module sy_fetch_loop
     output logic in_region_o,
     output logic tail_o,  // read the buffer past a loop exit, nothing captured
     output logic slot_free_o,
-    input logic dma_write_i,
-    input logic [LINE_AW-1:0] dma_line_i,
-    input logic dma_hit_i,  // the loop buffer holds a packet of that line
-    output logic [1:0] region_o,  // the packet lies in the capture region of loop n
-    output logic [1:0] settled_o,  // loop n is live on a committed setup
-    output logic [1:0] pending_o,  // loop n is live on a setup still in flight
     output logic inval_o,
-    output logic capture_off_o,  // body packets count but are not captured
-    // back-edge hints for F0
+    output logic restart_o,  // a moved start waits for the back-edge, nothing is captured
+    output logic hold_o,  // a setup or loop-register move is in flight
+    // F0
     output logic [1:0] follow_ok_o,  // no return commits this cycle
     output logic [1:0] follow_ret_ok_o,  // a return commits this cycle
     output logic [1:0][LINE_AW-1:0] follow_end_o,
     output logic [1:0][LINE_AW-1:0] follow_start_o,
+    output logic steer_o,  // a committed move sends F0 to a new loop boundary
+    output logic [LINE_AW-1:0] steer_line_o,
     // pipeline
     // The branch fields of the commit bundle are used by packet assembly.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -68,70 +65,62 @@ module sy_fetch_loop
     input logic [SEQ_W-1:0] restart_seq_i
 );
 
-  typedef struct packed {
-    logic [XLEN-1:0]        start;
-    logic [XLEN-1:0]        last;     // address of the end packet
-    logic [XLEN-1:0]        count;
-    logic                   known;    // count final, no register-form setup waiting
-    logic [LOOP_SLOT_W-1:0] slot;     // loop-buffer slot of the start packet
-    logic                   fresh;    // the start packet is still ahead, capture will follow
-    logic                   started;  // capture has run since the start packet
-    logic                   body;     // body held in the loop buffer, a hint for F0
-  } loop_t;
-
   // STATE
-  logic  [SP_W-1:0]                       slot_q;  // capture pointer
-  loop_t [     1:0]                       loop_q;
-  loop_t [     1:0]                       saved_q;  // state before the oldest provisional setup
-  loop_t [     1:0]                       middle_q;  // state between two provisional setups
-  logic  [     1:0][      1:0]            pend_count_q;  // provisional setups per loop, at most two
-  logic  [     1:0][      1:0][SEQ_W-1:0] pend_seq_q;  // oldest first
-  logic  [     1:0]                       hold_q;  // a setup or move in flight may change the loop
-  logic  [     1:0][SEQ_W-1:0]            hold_seq_q;
-  logic                                   creg_inval;
-  logic                                   end_moved;
-  logic                                   dma_inval;
-  logic                                   inval;
-  logic                                   capture_off_q;
-
-  assign inval   = dma_inval || creg_inval;
-  assign inval_o = inval;
+  logic        [SP_W-1:0]           slot_q;  // capture pointer
+  fetch_loop_t [     1:0]           loop_q;
+  fetch_loop_t [     1:0]           saved_q;
+  fetch_loop_t [     1:0]           middle_q;
+  logic        [     1:0][     1:0] pend_count_q;
+  logic        [     1:0]           hold_q;
+  logic                             move_wait;
+  logic                             start_moved;
+  logic                             end_moved;
+  logic                             restart_q;  // a start moved, the pass runs on to its end
+  logic                             restart_n_q;
+  logic        [XLEN-1:0]           restart_from_q;  // the start before the move
+  logic                             restart_end;
+  logic        [     1:0][XLEN-1:0] body_from;
+  logic        [     1:0]           restarting;
+  logic        [     1:0]           body_held;
+  logic                             ret;
+  logic        [     1:0]           ret_fresh;
 
   // LOOP WINDOWS
   // While a setup is provisional, the copies it may fall back to still see
   // their start packets, and their end packets wait for the outcome.
-  logic [     1:0]           setup_pend;
-  logic [     1:0]           live;
-  logic [     1:0]           saved_live;
-  logic [     1:0]           middle_live;
-  logic [     1:0]           start_hit;
-  logic [     1:0]           saved_start_hit;
-  logic [     1:0]           middle_start_hit;
-  logic [     1:0]           any_start;
-  logic [     1:0]           end_hit;
-  logic [     1:0]           old_end_hit;
-  logic [     1:0]           in_body;
-  logic [     1:0]           any_in_body;
-  logic [     1:0][SP_W-1:0] base_slot;
-  logic [SP_W-1:0]           cur_slot;
-  logic                      in_region;
-  logic                      slot_free;
+  logic        [     1:0]           setup_pend;
+  logic        [     1:0]           live;
+  logic        [     1:0]           saved_live;
+  logic        [     1:0]           middle_live;
+  logic        [     1:0]           start_hit;
+  logic        [     1:0]           saved_start_hit;
+  logic        [     1:0]           middle_start_hit;
+  logic        [     1:0]           any_start;
+  logic        [     1:0]           end_hit;
+  logic        [     1:0]           old_end_hit;
+  logic        [     1:0]           in_body;
+  logic        [     1:0]           any_in_body;
+  logic        [     1:0][SP_W-1:0] base_slot;
+  logic        [SP_W-1:0]           cur_slot;
+  logic                             in_region;
+  logic                             slot_free;
 
   always_comb begin
     for (int n = 0; n < 2; n++) begin
+      restarting[n] = restart_q && restart_n_q == 1'(n);
+      body_from[n] = restarting[n] ? restart_from_q : loop_q[n].start;
       setup_pend[n] = pend_count_q[n] != 2'd0;
       live[n] = loop_q[n].count != '0 || !loop_q[n].known;
       saved_live[n] = setup_pend[n] && (saved_q[n].count != '0 || !saved_q[n].known);
       middle_live[n] = pend_count_q[n] == 2'd2 && (middle_q[n].count != '0 || !middle_q[n].known);
-      start_hit[n] = live[n] && pc_i == loop_q[n].start;
+      start_hit[n] = live[n] && pc_i == loop_q[n].start && !restarting[n];
       saved_start_hit[n] = saved_live[n] && pc_i == saved_q[n].start;
       middle_start_hit[n] = middle_live[n] && pc_i == middle_q[n].start;
       any_start[n] = start_hit[n] || saved_start_hit[n] || middle_start_hit[n];
       end_hit[n] = live[n] && pc_i == loop_q[n].last;
       old_end_hit[n]      = (saved_live[n] && pc_i == saved_q[n].last) ||
                             (middle_live[n] && pc_i == middle_q[n].last);
-      in_body[n]          = live[n] && loop_q[n].started && pc_i >= loop_q[n].start &&
-                            pc_i <= loop_q[n].last;
+      in_body[n] = live[n] && loop_q[n].started && pc_i >= body_from[n] && pc_i <= loop_q[n].last;
       any_in_body[n]      = in_body[n] ||
                             (saved_live[n] && saved_q[n].started && pc_i >= saved_q[n].start &&
                              pc_i <= saved_q[n].last) ||
@@ -160,53 +149,7 @@ module sy_fetch_loop
     end
   end
   assign in_region = |any_in_body || |any_start;
-  assign region_o  = any_in_body | any_start;
-
-  always_comb begin
-    for (int n = 0; n < 2; n++) begin
-      settled_o[n] = live[n] && loop_q[n].known && !setup_pend[n];
-      pending_o[n] = live[n] && !settled_o[n];
-    end
-  end
   assign slot_free = !cur_slot[SP_W-1];
-
-  // DMA RELEASE
-  // A DMA write releases the buffer when its line holds a captured packet,
-  // the packet in PA that may be captured now, or any line of a live loop.
-  // The last case covers body lines that sit in the fetch buffer and will be
-  // captured from their old copy.
-  logic [LINE_AW-1:0]              pc_line;
-  logic [LINE_AW-1:0]              dma_line_before;
-  logic [        5:0]              copy_live;  // loop, saved and middle copies of both loops
-  logic [        5:0][LINE_AW-1:0] copy_first;
-  logic [        5:0][LINE_AW-1:0] copy_last;
-  logic [        5:0]              range_hit;
-
-  assign pc_line         = pc_i[LINE_SHIFT+:LINE_AW];
-  assign dma_line_before = dma_line_i - LINE_AW'(1);
-
-  // The end packet may run into the line after its own.
-  always_comb begin
-    for (int n = 0; n < 2; n++) begin
-      copy_live[n]    = live[n];
-      copy_live[n+2]  = saved_live[n];
-      copy_live[n+4]  = middle_live[n];
-      copy_first[n]   = loop_q[n].start[LINE_SHIFT+:LINE_AW];
-      copy_first[n+2] = saved_q[n].start[LINE_SHIFT+:LINE_AW];
-      copy_first[n+4] = middle_q[n].start[LINE_SHIFT+:LINE_AW];
-      copy_last[n]    = loop_q[n].last[LINE_SHIFT+:LINE_AW];
-      copy_last[n+2]  = saved_q[n].last[LINE_SHIFT+:LINE_AW];
-      copy_last[n+4]  = middle_q[n].last[LINE_SHIFT+:LINE_AW];
-    end
-    for (int c = 0; c < 6; c++) begin
-      range_hit[c] = copy_live[c] && dma_line_i >= copy_first[c] &&
-                     {1'b0, dma_line_i} <= {1'b0, copy_last[c]} + (LINE_AW + 1)'(1);
-    end
-  end
-
-  assign dma_inval = dma_write_i &&
-                     (dma_hit_i || |range_hit ||
-                      dma_line_i == pc_line || dma_line_before == pc_line);
 
   // LOOP DECISIONS
   logic [     1:0]           count_write;
@@ -236,25 +179,6 @@ module sy_fetch_loop
     end
   end
 
-  // A move to LE or LC can make any packet from the third one after it an
-  // end packet, so those packets wait until the move commits.
-  localparam int unsigned MOVE_LEAD = 3;  // packets from a loop-register move to its end packet
-  localparam int unsigned MOVE_WIN = 8;  // sequence tags that can be in flight after PA
-  localparam int unsigned MOVE_AW = $clog2(MOVE_WIN);
-
-  logic [MOVE_WIN-1:0] move_flight_q;  // uncommitted moves, by sequence tag
-  logic [MOVE_WIN-1:0] move_flight_d;
-  logic                move_wait;
-
-  always_comb begin
-    move_wait = 1'b0;
-    for (int unsigned k = 0; k < MOVE_WIN; k++) begin
-      if (move_flight_q[k] && seq_i[MOVE_AW-1:0] - MOVE_AW'(k) >= MOVE_AW'(MOVE_LEAD)) begin
-        move_wait = 1'b1;
-      end
-    end
-  end
-
   // An end packet waits while a setup or a move that can still change its
   // loop is in flight, because the queue runs up to three packets ahead of EX1.
   assign stall_o = |(end_hit & (hold_q | ~{loop_q[1].known, loop_q[0].known})) || |old_end_hit ||
@@ -270,6 +194,7 @@ module sy_fetch_loop
   assign slot_q_o = slot_q;
   assign in_region_o = in_region;
   assign slot_free_o = slot_free;
+  assign hold_o = |hold_q;
 
   // A B whose target lies inside a body held in the buffer will find the
   // target there, so its commit leaves the fetch buffer and the exit lines alone.
@@ -297,10 +222,6 @@ module sy_fetch_loop
   // A return reloads nothing, so each loop is judged again against the return
   // target, as a flush judges it against the resume address. After a nested
   // handler the flush judged it against the outer handler instead.
-  logic       ret;
-  logic [1:0] ret_fresh;
-  logic [1:0] follow_base;
-
   assign ret = commit_i.valid && commit_i.br_taken && commit_i.br_ret;
 
   always_comb begin
@@ -321,10 +242,10 @@ module sy_fetch_loop
   always_comb begin
     logic [LINE_SHIFT+LINE_AW-1:2] last;
     logic [           LINE_AW-1:0] start;
+    logic                          base;
     for (int n = 0; n < 2; n++) begin
-      follow_base[n] = live[n] && loop_q[n].known && loop_q[n].count > XLEN'(1) &&
-                       (!loop_q[n].started || capture_off_q) && !loop_q[n].body &&
-                       !setup_pend[n];
+      base = live[n] && loop_q[n].known && loop_q[n].count > XLEN'(1) && !loop_q[n].started &&
+             !loop_q[n].body && !setup_pend[n];
       if (flush_i) begin
         last = loop_state_i.last[n][LINE_SHIFT+LINE_AW-1:2];
         start = loop_state_i.start[n][LINE_SHIFT+:LINE_AW];
@@ -333,8 +254,8 @@ module sy_fetch_loop
       end else begin
         last = loop_q[n].last[LINE_SHIFT+LINE_AW-1:2];
         start = loop_q[n].start[LINE_SHIFT+:LINE_AW];
-        follow_ok_o[n] = follow_base[n] && !loop_q[n].fresh;
-        follow_ret_ok_o[n] = follow_base[n] && !ret_fresh[n];
+        follow_ok_o[n] = base && !loop_q[n].fresh;
+        follow_ret_ok_o[n] = base && !ret_fresh[n];
       end
       follow_end_o[n]   = last[LINE_SHIFT+:LINE_AW] - LINE_AW'(last[LINE_SHIFT-1:2] == '0);
       follow_start_o[n] = start;
@@ -345,312 +266,105 @@ module sy_fetch_loop
   // After a held body falls through, the slots after the end packet hold the
   // packets that followed it when it was captured. PA reads them while they
   // match its address and no other body surrounds it, which covers the lines
-  // that an earlier end left behind the fetch stream mark.
+  // that an earlier end left behind the fetch stream mark. The loop buffer
+  // keeps such released slots only until the next redirect.
   logic fall;
   logic tail_q;
   logic tail_d;
-  logic trace_jump_q;  // a branch landed in a region since the trace started
-  logic trace_jump_d;
 
   assign fall = !back && ((end_hit[0] && in_body[0]) || (end_hit[1] && in_body[1]));
 
   always_comb begin
-    tail_d       = tail_q;
-    trace_jump_d = trace_jump_q;
+    tail_d = tail_q;
     if (emit_i) begin
       tail_d = !branch_lands_i && (fall || (tail_q && buffered_i && !in_region));
-      if (branch_lands_i && (in_region || tail_q)) begin
-        trace_jump_d = 1'b1;
-      end else if (setup_i && !in_region) begin
-        trace_jump_d = 1'b0;
-      end
     end
-    if (inval || flush_i) begin
+    if (restart_end || flush_i) begin
       tail_d = 1'b0;
-    end
-    if (inval) begin
-      trace_jump_d = 1'b0;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tail_q       <= 1'b0;
-      trace_jump_q <= 1'b0;
+      tail_q <= 1'b0;
     end else begin
-      tail_q       <= tail_d;
-      trace_jump_q <= trace_jump_d;
+      tail_q <= tail_d;
     end
   end
 
   assign tail_o = tail_q;
 
-  // CAPTURE AFTER A DMA RELEASE
-  // A DMA release keeps the capture pointer and the started bodies, so the
-  // overflow count still runs from the setup. Until the next back-edge the
-  // body packets only move the pointer, because the fetch buffer may hold
-  // copies read before the write, and the next pass fills the empty slots.
-  // A fall-through out of every body and anything that arms a loop also end
-  // the window, so that a loop armed after the write is judged by the stale
-  // marks.
-  logic capture_off_d;
-  logic loop_armed;
-
-  assign loop_armed = (emit_i && (setup_i || move_i)) ||
-                      (commit_i.valid && commit_i.loop_set) ||
-                      (commit_i.valid && commit_i.creg_we && commit_i.creg >= CR_LC0 &&
-                       commit_i.creg <= CR_LE1);
+  // CAPTURE POINTER
+  // Capture follows execution order. A branch target that replaces a
+  // back-edge is captured in the next slot, like any other packet.
+  logic [SP_W-1:0] slot_d;
 
   always_comb begin
-    capture_off_d = capture_off_q;
-    if (emit_i && (back || (fall && !(in_body[0] && in_body[1])))) begin
-      capture_off_d = 1'b0;
-    end
-    if (loop_armed || flush_i) begin
-      capture_off_d = 1'b0;
-    end
-    if (dma_inval && !flush_i) begin
-      capture_off_d = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      capture_off_q <= 1'b0;
-    end else begin
-      capture_off_q <= capture_off_d;
-    end
-  end
-
-  assign capture_off_o = capture_off_q;
-
-  // LOOP STATE UPDATE
-  loop_t [     1:0]                       loop_d;
-  loop_t [     1:0]                       saved_d;
-  loop_t [     1:0]                       middle_d;
-  logic  [     1:0][      1:0]            pend_count_d;
-  logic  [     1:0][      1:0][SEQ_W-1:0] pend_seq_d;
-  logic  [     1:0]                       hold_d;
-  logic  [     1:0][SEQ_W-1:0]            hold_seq_d;
-  logic  [SP_W-1:0]                       slot_d;
-
-  function automatic loop_t loop_start(input loop_t l, input logic [LOOP_SLOT_W-1:0] slot);
-    loop_t r;
-    r         = l;
-    r.slot    = slot;
-    r.fresh   = 1'b0;
-    r.started = 1'b1;
-    return r;
-  endfunction
-
-  function automatic loop_t loop_new(input logic [XLEN-1:0] start, input logic [XLEN-1:0] last,
-                                     input logic [XLEN-1:0] count, input logic known);
-    loop_t r;
-    r       = '0;
-    r.start = start;
-    r.last  = last;
-    r.count = count;
-    r.known = known;
-    r.fresh = 1'b1;
-    return r;
-  endfunction
-
-  always_comb begin
-    logic       loop_n;
-    logic       tracked;
-    logic       move_commit;
-    logic       move_loop;
-    logic [1:0] move_field;
-    logic       into_saved;
-
-    loop_d        = loop_q;
-    saved_d       = saved_q;
-    middle_d      = middle_q;
-    pend_count_d  = pend_count_q;
-    pend_seq_d    = pend_seq_q;
-    hold_d        = hold_q;
-    hold_seq_d    = hold_seq_q;
-    move_flight_d = move_flight_q;
-    slot_d        = slot_q;
-
-    // decisions of the packet leaving PA, on every copy they concern
+    slot_d = slot_q;
     if (emit_i) begin
-      for (int n = 0; n < 2; n++) begin
-        if (start_hit[n]) begin
-          loop_d[n] = loop_start(loop_d[n], base_slot[n][LOOP_SLOT_W-1:0]);
-        end
-        if (saved_start_hit[n]) begin
-          saved_d[n] = loop_start(saved_d[n], base_slot[n][LOOP_SLOT_W-1:0]);
-        end
-        if (middle_start_hit[n]) begin
-          middle_d[n] = loop_start(middle_d[n], base_slot[n][LOOP_SLOT_W-1:0]);
-        end
-        if (count_write[n]) begin
-          loop_d[n].count = count_dec[n];
-        end
-        if (end_hit[n] && in_body[n] && slot_free && !capture_off_q) begin
-          loop_d[n].body = 1'b1;
-        end
-      end
-
-      // Capture follows execution order. A branch target that replaces a
-      // back-edge is captured in the next slot, like any other packet.
       if (in_region) begin
         slot_d = (back && !branch_lands_i) ? back_slot : slot_free ? cur_slot + SP_W'(1) : cur_slot;
       end else if (tail_q && buffered_i) begin
         slot_d = slot_q + SP_W'(1);
       end
     end
-
-    // outcome of the oldest provisional setup
-    loop_n  = commit_i.loop_n;
-    tracked = setup_pend[loop_n] && commit_i.seq == pend_seq_q[loop_n][0];
-    if (commit_i.valid && (commit_i.loop_set || commit_i.loop_drop)) begin
-      if (tracked && pend_count_q[loop_n] == 2'd2) begin
-        if (commit_i.loop_set) begin
-          saved_d[loop_n]       = middle_d[loop_n];
-          saved_d[loop_n].count = commit_i.loop_count;
-          saved_d[loop_n].known = 1'b1;
-        end
-        pend_seq_d[loop_n][0] = pend_seq_q[loop_n][1];
-        pend_count_d[loop_n]  = 2'd1;
-      end else if (tracked) begin
-        if (commit_i.loop_set) begin
-          loop_d[loop_n].count = commit_i.loop_count;
-          loop_d[loop_n].known = 1'b1;
-        end else begin
-          loop_d[loop_n] = saved_d[loop_n];
-        end
-        pend_count_d[loop_n] = 2'd0;
-      end else if (commit_i.loop_set) begin
-        // a setup that PA never saw, such as one in the side-buffer packet
-        if (setup_pend[loop_n]) begin
-          saved_d[loop_n] =
-              loop_new(commit_i.loop_start, commit_i.loop_end, commit_i.loop_count, 1'b1);
-        end else begin
-          loop_d[loop_n] =
-              loop_new(commit_i.loop_start, commit_i.loop_end, commit_i.loop_count, 1'b1);
-        end
-      end
-    end
-
-    // new provisional setup
-    if (emit_i && setup_i) begin
-      if (pend_count_d[setup_n_i] == 2'd0) begin
-        saved_d[setup_n_i]       = loop_d[setup_n_i];
-        pend_seq_d[setup_n_i][0] = seq_i;
-        pend_count_d[setup_n_i]  = 2'd1;
-      end else begin
-        middle_d[setup_n_i]      = loop_d[setup_n_i];
-        pend_seq_d[setup_n_i][1] = seq_i;
-        pend_count_d[setup_n_i]  = 2'd2;
-      end
-      loop_d[setup_n_i] = loop_new(setup_start_i, setup_last_i, setup_count_i, setup_imm_i);
-    end
-
-    // A move to a loop register writes only its own field. It lands in the
-    // saved copy while a younger setup of that loop is still provisional.
-    move_commit = commit_i.valid && commit_i.creg_we && commit_i.creg >= CR_LC0 &&
-                  commit_i.creg <= CR_LE1;
-    move_loop = commit_i.creg >= CR_LC1;
-    move_field = move_loop ? 2'(commit_i.creg - CR_LC1) : 2'(commit_i.creg - CR_LC0);
-    into_saved = pend_count_d[move_loop] != 2'd0;
-    if (move_commit) begin
-      case (move_field)
-        2'd0: begin
-          if (into_saved) begin
-            saved_d[move_loop].count = commit_i.creg_data;
-            saved_d[move_loop].known = 1'b1;
-          end else begin
-            loop_d[move_loop].count = commit_i.creg_data;
-            loop_d[move_loop].known = 1'b1;
-          end
-        end
-        2'd1: begin
-          if (into_saved) begin
-            saved_d[move_loop].start = commit_i.creg_data;
-          end else begin
-            loop_d[move_loop].start = commit_i.creg_data;
-          end
-        end
-        default: begin
-          if (into_saved) begin
-            saved_d[move_loop].last = commit_i.creg_data;
-          end else begin
-            loop_d[move_loop].last = commit_i.creg_data;
-          end
-        end
-      endcase
-    end
-
-    // holds: new ones win over releases
-    for (int n = 0; n < 2; n++) begin
-      if (hold_q[n] && commit_i.valid && commit_i.seq == hold_seq_q[n]) begin
-        hold_d[n] = 1'b0;
-      end
-    end
-    if (emit_i && setup_i) begin
-      hold_d[setup_n_i]     = 1'b1;
-      hold_seq_d[setup_n_i] = seq_i;
-    end
-    if (emit_i && move_i) begin
-      hold_d[move_n_i]     = 1'b1;
-      hold_seq_d[move_n_i] = seq_i;
-    end
-
-    // moves in flight
-    if (commit_i.valid) begin
-      move_flight_d[commit_i.seq[MOVE_AW-1:0]] = 1'b0;
-    end
-    if (emit_i && move_i) begin
-      move_flight_d[seq_i[MOVE_AW-1:0]] = 1'b1;
-    end
-
-    if (ret) begin
-      for (int n = 0; n < 2; n++) begin
-        loop_d[n].fresh = ret_fresh[n];
-      end
-    end
-
-    if (end_moved) begin
-      for (int n = 0; n < 2; n++) begin
-        loop_d[n].body   = 1'b0;
-        saved_d[n].body  = 1'b0;
-        middle_d[n].body = 1'b0;
-      end
-    end
-
-    if (inval) begin
-      for (int n = 0; n < 2; n++) begin
-        loop_d[n].body   = 1'b0;
-        saved_d[n].body  = 1'b0;
-        middle_d[n].body = 1'b0;
-      end
-    end
-
-    if (creg_inval) begin
-      for (int n = 0; n < 2; n++) begin
-        loop_d[n].started   = 1'b0;
-        saved_d[n].started  = 1'b0;
-        middle_d[n].started = 1'b0;
-      end
-    end
-
-    // A flush reloads the committed registers and restarts capture at the
-    // next start packet, so no flushed decision is counted twice.
     if (flush_i) begin
-      for (int n = 0; n < 2; n++) begin
-        loop_d[n] =
-            loop_new(loop_state_i.start[n], loop_state_i.last[n], loop_state_i.count[n], 1'b1);
-        loop_d[n].fresh = resume_pc_i <= loop_state_i.start[n];
-        hold_seq_d[n] = restart_seq_i;
-      end
-      pend_count_d  = '0;
-      hold_d        = flush_vec_i ? 2'b11 : 2'b00;
-      move_flight_d = '0;
-      slot_d        = '0;
+      slot_d = '0;
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_q <= '0;
+    end else begin
+      slot_q <= slot_d;
+    end
+  end
+
+  always_comb begin
+    for (int n = 0; n < 2; n++) begin
+      body_held[n] = end_hit[n] && in_body[n] && slot_free;
+    end
+  end
+
+  // LOOP REGISTERS
+  sy_fetch_loop_state u_state (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .emit_i            (emit_i),
+      .seq_i             (seq_i),
+      .start_hit_i       (start_hit),
+      .saved_start_hit_i (saved_start_hit),
+      .middle_start_hit_i(middle_start_hit),
+      .base_slot_i       (base_slot),
+      .count_write_i     (count_write),
+      .count_i           (count_dec),
+      .body_held_i       (body_held),
+      .setup_i           (setup_i),
+      .setup_n_i         (setup_n_i),
+      .setup_imm_i       (setup_imm_i),
+      .setup_start_i     (setup_start_i),
+      .setup_last_i      (setup_last_i),
+      .setup_count_i     (setup_count_i),
+      .move_i            (move_i),
+      .move_n_i          (move_n_i),
+      .commit_i          (commit_i),
+      .ret_i             (ret),
+      .ret_fresh_i       (ret_fresh),
+      .end_moved_i       (end_moved || start_moved),
+      .inval_i           (restart_end),
+      .flush_i           (flush_i),
+      .flush_vec_i       (flush_vec_i),
+      .loop_state_i      (loop_state_i),
+      .resume_pc_i       (resume_pc_i),
+      .restart_seq_i     (restart_seq_i),
+      .loop_o            (loop_q),
+      .saved_o           (saved_q),
+      .middle_o          (middle_q),
+      .pend_count_o      (pend_count_q),
+      .hold_o            (hold_q),
+      .move_wait_o       (move_wait)
+  );
 
   // FETCH STREAM MARK
   // Line of the last packet taken from the fetch buffer. While a body runs
@@ -664,64 +378,74 @@ module sy_fetch_loop
     end else if (flush_i) begin
       stream_line_q <= resume_pc_i[LINE_SHIFT+:LINE_AW];
     end else if (emit_i && !buffered_i) begin
-      stream_line_q <= pc_line;
+      stream_line_q <= pc_i[LINE_SHIFT+:LINE_AW];
     end
   end
 
+  // MOVED LOOP BOUNDARIES
   // A move that changes a start address drops the loop buffer, because the
-  // slot of the new start packet is not known. A new end keeps it, and
-  // capture runs on past the old end packet if the body grows. An end before
-  // the fetch stream mark relies on the exit read through the held trace,
-  // so it drops the buffer if a branch may have left a gap in that trace.
+  // slot of the new start packet is not known, and F0 fetches the new start
+  // a cycle after the commit. The rest of the pass still runs from the
+  // buffer against the old start, without capture, and the drop waits for
+  // its end packet or for the pass to leave the body. A new end keeps the
+  // buffer, and capture runs on past the old end packet if the body grows.
+  // An end before the fetch stream mark sends F0 to the lines of the new
+  // exit, because the slots after the new end may hold other packets.
+  logic steer;
+  logic moved_loop;
+  logic [XLEN-1:0] moved_from;
+
   always_comb begin
     logic            move_loop;
     logic [     1:0] move_field;
     logic [XLEN-1:0] old_start;
     logic [XLEN-1:0] old_last;
+    logic            settled;
 
-    move_loop  = commit_i.creg >= CR_LC1;
-    move_field = move_loop ? 2'(commit_i.creg - CR_LC1) : 2'(commit_i.creg - CR_LC0);
-    old_start  = setup_pend[move_loop] ? saved_q[move_loop].start : loop_q[move_loop].start;
-    old_last   = setup_pend[move_loop] ? saved_q[move_loop].last : loop_q[move_loop].last;
-    creg_inval = 1'b0;
-    end_moved  = 1'b0;
+    move_loop   = commit_i.creg >= CR_LC1;
+    move_field  = move_loop ? 2'(commit_i.creg - CR_LC1) : 2'(commit_i.creg - CR_LC0);
+    old_start   = setup_pend[move_loop] ? saved_q[move_loop].start : loop_q[move_loop].start;
+    old_last    = setup_pend[move_loop] ? saved_q[move_loop].last : loop_q[move_loop].last;
+    settled     = live[move_loop] && loop_q[move_loop].known && !setup_pend[move_loop];
+    moved_loop  = move_loop;
+    moved_from  = old_start;
+    start_moved = 1'b0;
+    end_moved   = 1'b0;
+    steer       = 1'b0;
     if (commit_i.valid && commit_i.creg_we && commit_i.creg >= CR_LC0 &&
         commit_i.creg <= CR_LE1) begin
-      if (move_field == 2'd1) begin
-        creg_inval = commit_i.creg_data != old_start;
+      if (move_field == 2'd1 && commit_i.creg_data != old_start) begin
+        start_moved = 1'b1;
+        steer       = settled && loop_q[move_loop].count > XLEN'(1);
       end else if (move_field == 2'd2 && commit_i.creg_data != old_last) begin
-        if (commit_i.creg_data[LINE_SHIFT+:LINE_AW] >= stream_line_q || !trace_jump_q) begin
-          end_moved = 1'b1;
-        end else begin
-          creg_inval = 1'b1;
-        end
+        end_moved = 1'b1;
+        steer = settled && loop_q[move_loop].body &&
+                commit_i.creg_data[LINE_SHIFT+:LINE_AW] < stream_line_q;
       end
     end
   end
 
+  assign restart_end = restart_q && (flush_i || (emit_i && (end_hit[restart_n_q] ||
+                                                            !in_body[restart_n_q] || setup_i)));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slot_q        <= '0;
-      loop_q        <= '0;
-      saved_q       <= '0;
-      middle_q      <= '0;
-      pend_count_q  <= '0;
-      pend_seq_q    <= '0;
-      hold_q        <= '0;
-      hold_seq_q    <= '0;
-      move_flight_q <= '0;
-    end else begin
-      slot_q        <= slot_d;
-      loop_q        <= loop_d;
-      saved_q       <= saved_d;
-      middle_q      <= middle_d;
-      pend_count_q  <= pend_count_d;
-      pend_seq_q    <= pend_seq_d;
-      hold_q        <= hold_d;
-      hold_seq_q    <= hold_seq_d;
-      move_flight_q <= move_flight_d;
+      restart_q      <= 1'b0;
+      restart_n_q    <= 1'b0;
+      restart_from_q <= '0;
+    end else if (start_moved && !flush_i) begin
+      restart_q      <= 1'b1;
+      restart_n_q    <= moved_loop;
+      restart_from_q <= moved_from;
+    end else if (restart_end) begin
+      restart_q <= 1'b0;
     end
   end
+
+  assign inval_o      = restart_end;
+  assign restart_o    = restart_q;
+  assign steer_o      = steer;
+  assign steer_line_o = commit_i.creg_data[LINE_SHIFT+:LINE_AW];
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -729,23 +453,17 @@ module sy_fetch_loop
 
   assign known = {loop_q[1].known, loop_q[0].known};
 
-  `SY_ASSERT_KNOWN(state_known, {slot_q, pend_count_q, hold_q, move_flight_q, stream_line_q,
-                                 capture_off_q})
+  `SY_ASSERT_KNOWN(state_known, {slot_q, stream_line_q, tail_q, restart_q})
   `SY_ASSERT(pointer_in_range, slot_q <= SP_W'(LOOP_SLOTS))
   `SY_ASSERT(slot_from_two, cur_slot == (slot_zero ? SP_W'(0) : slot_q))
-  `SY_ASSERT(at_most_two_pending, pend_count_q[0] != 2'd3 && pend_count_q[1] != 2'd3)
-  `SY_ASSERT(move_window, emit_i && move_i |-> !move_flight_q[seq_i[MOVE_AW-1:0]])
   `SY_ASSERT_NEVER(decision_while_held, emit_i && stall_o)
   `SY_ASSERT(decrement_from_known, emit_i |-> (count_write_o & ~known) == 2'b00)
-  `SY_COVER(two_provisional_setups, pend_count_q[0] == 2'd2 || pend_count_q[1] == 2'd2)
-  `SY_COVER(setup_dropped, commit_i.valid && commit_i.loop_drop)
-  `SY_COVER(packet_waits_for_move, move_wait)
   `SY_COVER(exit_through_trace, tail_q && buffered_i && emit_i)
   `SY_COVER(end_move_keeps_body, end_moved && (loop_q[0].started || loop_q[1].started))
-  `SY_COVER(end_move_before_mark, creg_inval && commit_i.creg inside {CR_LE0, CR_LE1})
-  `SY_COVER(dma_release_counts_on, emit_i && in_region && capture_off_q && slot_free)
-  `SY_COVER(dma_write_keeps_body,
-            dma_write_i && !dma_inval && (loop_q[0].started || loop_q[1].started))
+  `SY_COVER(start_move_steers, steer && start_moved)
+  `SY_COVER(restart_at_back_edge, restart_end && emit_i && back)
+  `SY_COVER(end_move_steers, steer && end_moved)
+  `SY_COVER(return_into_body, ret && (live[0] || live[1]))
 `endif
 
 endmodule

@@ -1,4 +1,4 @@
-// Loop buffer of 32 captured packets in flops, read in the same cycle.
+// Loop buffer of 32 captured packets in flops, read and matched in the same cycle.
 `include "sy_assert.svh"
 
 module sy_loop_buffer
@@ -7,40 +7,37 @@ module sy_loop_buffer
     parameter  int unsigned ISSUE_W = 4,
     parameter  int unsigned TAG_W   = 13,
     localparam int unsigned CNT_W   = $clog2(ISSUE_W + 1),
-    localparam int unsigned OFF_W   = $clog2(ISSUE_W),
-    localparam int unsigned LINE_AW = TAG_W - OFF_W
+    localparam int unsigned SP_W    = LOOP_SLOT_W + 1
 ) (
     input logic clk_i,
     input logic rst_ni,
     input logic inval_i,  // drop every entry, wins over a write to the array
-    input logic [LINE_AW-1:0] dma_line_i,  // ITCM line of the DMA request
-    output logic dma_hit_o,  // that line holds a captured packet
-    // capture
-    input logic write_i,
-    input logic [LOOP_SLOT_W-1:0] write_slot_i,
-    input op_t [ISSUE_W-1:0] write_ops_i,
-    input logic [CNT_W-1:0] write_count_i,
-    input logic write_long_i,
-    input logic [TAG_W-1:0] write_tag_i,  // word address of the packet
-    // packet read
-    input logic [LOOP_SLOT_W-1:0] read_slot_i,
-    output logic read_valid_o,
-    output op_t [ISSUE_W-1:0] read_ops_o,
-    output logic [CNT_W-1:0] read_count_o,
-    output logic read_long_o,
-    output logic [TAG_W-1:0] read_tag_o,
-    // tag read of a second slot
-    input logic [LOOP_SLOT_W-1:0] peek_slot_i,
-    output logic peek_valid_o,
-    output logic [TAG_W-1:0] peek_tag_o,
-    // fixed reads of slots 0 and 1, where a fresh region starts
-    output logic first_valid_o,
+    input logic flush_i,  // drop the capture on its way in
+    // release of entries that no live loop covers
+    input logic redirect_i,  // a redirect lands in packet assembly
+    input logic hold_i,  // a setup or loop-register move is in flight
+    input loop_state_t loop_state_i,  // committed loop registers
+    // capture of the packet leaving PA
+    input logic capture_i,
+    input logic [LOOP_SLOT_W-1:0] capture_slot_i,
+    input op_t [ISSUE_W-1:0] capture_ops_i,
+    input logic [CNT_W-1:0] capture_count_i,
+    input logic capture_long_i,
+    // lookup of the packet in PA
+    input logic [TAG_W-1:0] pc_tag_i,  // word address of the packet
+    input logic lookup_i,  // it lies in a loop region or in the held trace
+    input logic [SP_W-1:0] slot_i,  // capture pointer, past the last slot when the buffer is full
+    input logic slot_zero_i,  // the packet opens a fresh region at slot 0
+    output logic hit_o,
+    output op_t [ISSUE_W-1:0] ops_o,
+    output logic [CNT_W-1:0] count_o,
+    output logic long_o,
+    output logic next_ok_o,  // the next slot holds the packet that follows
+    // both reads, for pre-decode
     output op_t [ISSUE_W-1:0] first_ops_o,
     output logic [CNT_W-1:0] first_count_o,
-    output logic first_long_o,
-    output logic [TAG_W-1:0] first_tag_o,
-    output logic first_peek_valid_o,
-    output logic [TAG_W-1:0] first_peek_tag_o
+    output op_t [ISSUE_W-1:0] rest_ops_o,
+    output logic [CNT_W-1:0] rest_count_o
 );
 
   typedef struct packed {
@@ -50,127 +47,164 @@ module sy_loop_buffer
     logic [TAG_W-1:0]  tag;
   } entry_t;
 
-  entry_t [LOOP_SLOTS-1:0] entry_q;
-  logic   [LOOP_SLOTS-1:0] valid_q;
-  logic   [LOOP_SLOTS-1:0] cross_q;  // the packet runs into the next line
-  entry_t                  write_entry;
-  logic                    write_en;
-  entry_t                  read_entry;
+  entry_t [ LOOP_SLOTS-1:0] entry_q;
+  logic   [ LOOP_SLOTS-1:0] valid_q;
+  logic   [ LOOP_SLOTS-1:0] recent_q;  // captured since the last redirect
 
-  assign write_entry = '{
-          ops: write_ops_i,
-          count: write_count_i,
-          long_chain: write_long_i,
-          tag: write_tag_i
+  // CAPTURE STAGING
+  logic                     write_q;
+  logic   [LOOP_SLOT_W-1:0] write_slot_q;
+  entry_t                   write_entry_q;
+  logic                     write_en;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_q      <= 1'b0;
+      write_slot_q <= '0;
+    end else begin
+      write_q <= capture_i && !inval_i && !flush_i;
+      if (capture_i) begin
+        write_slot_q <= capture_slot_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (capture_i) begin
+      write_entry_q <= '{
+          ops: capture_ops_i,
+          count: capture_count_i,
+          long_chain: capture_long_i,
+          tag: pc_tag_i
       };
-  assign write_en = write_i && !inval_i;
+    end
+  end
 
-  logic write_cross;
+  assign write_en = write_q && !inval_i;
 
-  assign write_cross = (CNT_W + 1)'(write_tag_i[OFF_W-1:0]) + (CNT_W + 1)'(write_count_i) >
-                       (CNT_W + 1)'(ISSUE_W);
+  // RELEASE
+  // An entry that no committed live loop covers lives on only as a fetched
+  // copy, so it goes at the first redirect after its capture. The committed
+  // registers are used because packet assembly decrements ahead of commit,
+  // and nothing is released while a setup or move can still change them.
+  logic [LOOP_SLOTS-1:0] covered;
+
+  always_comb begin
+    for (int unsigned e = 0; e < LOOP_SLOTS; e++) begin
+      covered[e] = hold_i;
+      for (int unsigned n = 0; n < 2; n++) begin
+        if (loop_state_i.count[n] != '0 && entry_q[e].tag >= loop_state_i.start[n][2+:TAG_W] &&
+            entry_q[e].tag <= loop_state_i.last[n][2+:TAG_W]) begin
+          covered[e] = 1'b1;
+        end
+      end
+    end
+  end
 
   // STORAGE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q <= '0;
+      valid_q  <= '0;
+      recent_q <= '0;
     end else if (inval_i) begin
-      valid_q <= '0;
-    end else if (write_en) begin
-      valid_q[write_slot_i] <= 1'b1;
+      valid_q  <= '0;
+      recent_q <= '0;
+    end else begin
+      valid_q  <= valid_q & (covered | (recent_q & {LOOP_SLOTS{!redirect_i}}));
+      recent_q <= redirect_i ? '0 : recent_q;
+      if (write_en) begin
+        valid_q[write_slot_q]  <= 1'b1;
+        recent_q[write_slot_q] <= 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (write_en) begin
-      entry_q[write_slot_i] <= write_entry;
-      cross_q[write_slot_i] <= write_cross;
+      entry_q[write_slot_q] <= write_entry_q;
     end
   end
 
-  // READ WITH PASS-THROUGH
+  // READS WITH PASS-THROUGH
   // The entry written in this cycle is forwarded, so a one-packet body can
-  // repeat from the buffer in the cycle right after its capture.
+  // repeat from the buffer in the cycle right after its capture. Slot 0 and
+  // the capture pointer are both read and matched against the pc, and the
+  // start compares only pick the result.
+  logic   [LOOP_SLOT_W-1:0] read_slot;
+  logic   [LOOP_SLOT_W-1:0] peek_slot;
+  entry_t                   rest_entry;
+  logic                     rest_valid;
+  logic   [      TAG_W-1:0] rest_peek_tag;
+  logic                     rest_peek_valid;
+  entry_t                   first_entry;
+  logic                     first_valid;
+  logic   [      TAG_W-1:0] first_peek_tag;
+  logic                     first_peek_valid;
+
+  assign read_slot = slot_i[LOOP_SLOT_W-1:0];
+  assign peek_slot = read_slot + LOOP_SLOT_W'(1);
+
   always_comb begin
-    if (write_i && write_slot_i == read_slot_i) begin
-      read_entry   = write_entry;
-      read_valid_o = 1'b1;
+    if (write_q && write_slot_q == read_slot) begin
+      rest_entry = write_entry_q;
+      rest_valid = 1'b1;
     end else begin
-      read_entry   = entry_q[read_slot_i];
-      read_valid_o = valid_q[read_slot_i];
+      rest_entry = entry_q[read_slot];
+      rest_valid = valid_q[read_slot];
+    end
+    if (write_q && write_slot_q == peek_slot) begin
+      rest_peek_valid = 1'b1;
+      rest_peek_tag   = write_entry_q.tag;
+    end else begin
+      rest_peek_valid = valid_q[peek_slot];
+      rest_peek_tag   = entry_q[peek_slot].tag;
+    end
+    if (write_q && write_slot_q == '0) begin
+      first_entry = write_entry_q;
+      first_valid = 1'b1;
+    end else begin
+      first_entry = entry_q[0];
+      first_valid = valid_q[0];
+    end
+    if (write_q && write_slot_q == LOOP_SLOT_W'(1)) begin
+      first_peek_valid = 1'b1;
+      first_peek_tag   = write_entry_q.tag;
+    end else begin
+      first_peek_valid = valid_q[1];
+      first_peek_tag   = entry_q[1].tag;
     end
   end
 
-  assign read_ops_o   = read_entry.ops;
-  assign read_count_o = read_entry.count;
-  assign read_long_o  = read_entry.long_chain;
-  assign read_tag_o   = read_entry.tag;
+  // MATCH
+  logic first_hit;
+  logic rest_hit;
+  logic first_next_ok;
+  logic rest_next_ok;
 
-  always_comb begin
-    if (write_i && write_slot_i == peek_slot_i) begin
-      peek_valid_o = 1'b1;
-      peek_tag_o   = write_tag_i;
-    end else begin
-      peek_valid_o = valid_q[peek_slot_i];
-      peek_tag_o   = entry_q[peek_slot_i].tag;
-    end
-  end
+  assign first_hit = first_valid && first_entry.tag == pc_tag_i;
+  assign rest_hit = !slot_i[SP_W-1] && rest_valid && rest_entry.tag == pc_tag_i;
+  assign first_next_ok = first_peek_valid && first_peek_tag == pc_tag_i + TAG_W'(first_entry.count);
+  assign rest_next_ok = rest_peek_valid && rest_peek_tag == pc_tag_i + TAG_W'(rest_entry.count);
 
-  // FIRST SLOTS
-  entry_t first_entry;
-
-  always_comb begin
-    if (write_i && write_slot_i == '0) begin
-      first_entry   = write_entry;
-      first_valid_o = 1'b1;
-    end else begin
-      first_entry   = entry_q[0];
-      first_valid_o = valid_q[0];
-    end
-  end
-
-  assign first_ops_o   = first_entry.ops;
+  assign hit_o = lookup_i && (slot_zero_i ? first_hit : rest_hit);
+  assign ops_o = slot_zero_i ? first_entry.ops : rest_entry.ops;
+  assign count_o = slot_zero_i ? first_entry.count : rest_entry.count;
+  assign long_o = slot_zero_i ? first_entry.long_chain : rest_entry.long_chain;
+  assign next_ok_o = slot_zero_i ? first_next_ok : rest_next_ok;
+  assign first_ops_o = first_entry.ops;
   assign first_count_o = first_entry.count;
-  assign first_long_o  = first_entry.long_chain;
-  assign first_tag_o   = first_entry.tag;
-
-  always_comb begin
-    if (write_i && write_slot_i == LOOP_SLOT_W'(1)) begin
-      first_peek_valid_o = 1'b1;
-      first_peek_tag_o   = write_tag_i;
-    end else begin
-      first_peek_valid_o = valid_q[1];
-      first_peek_tag_o   = entry_q[1].tag;
-    end
-  end
-
-  // DMA HIT
-  // A packet hits when it starts in the written line or runs into it from the
-  // line before. The entry on its way in counts as well.
-  logic [LOOP_SLOTS-1:0] entry_hit;
-  logic [   LINE_AW-1:0] line_before;
-  logic                  write_hit;
-
-  assign line_before = dma_line_i - LINE_AW'(1);
-
-  always_comb begin
-    for (int unsigned e = 0; e < LOOP_SLOTS; e++) begin
-      entry_hit[e] = valid_q[e] && (entry_q[e].tag[TAG_W-1:OFF_W] == dma_line_i ||
-                                    (cross_q[e] && entry_q[e].tag[TAG_W-1:OFF_W] == line_before));
-    end
-  end
-
-  assign write_hit = write_i && (write_tag_i[TAG_W-1:OFF_W] == dma_line_i ||
-                                 (write_cross && write_tag_i[TAG_W-1:OFF_W] == line_before));
-  assign dma_hit_o = |entry_hit || write_hit;
+  assign rest_ops_o = rest_entry.ops;
+  assign rest_count_o = rest_entry.count;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  `SY_ASSERT_KNOWN(write_known, {inval_i, write_i})
-  `SY_ASSERT(write_slot_known, write_i |-> !$isunknown(write_slot_i))
+  `SY_ASSERT_KNOWN(write_known, {inval_i, write_q})
+  `SY_ASSERT(write_slot_known, write_q |-> !$isunknown(write_slot_q))
   `SY_ASSERT(write_count_legal,
-             write_i |-> (write_count_i != '0 && write_count_i <= CNT_W'(ISSUE_W)))
-  `SY_ASSERT(valid_entry_known, read_valid_o |-> !$isunknown(read_entry))
+             write_q |-> (write_entry_q.count != '0 && write_entry_q.count <= CNT_W'(ISSUE_W)))
+  `SY_ASSERT(valid_entry_known, rest_valid |-> !$isunknown(rest_entry))
+  `SY_ASSERT(released_only_recent, (valid_q & ~recent_q & ~$past(covered)) == '0)
+  `SY_COVER(entry_released, |(valid_q & ~covered & ~recent_q))
 `endif
 
 endmodule

@@ -320,6 +320,18 @@ package sy_pkg;
     logic [1:0][XLEN-1:0] cnt;  // the new counts of those loops
   } loop_tag_t;
 
+  // one hardware loop as packet assembly sees it
+  typedef struct packed {
+    logic [XLEN-1:0]        start;
+    logic [XLEN-1:0]        last;     // address of the end packet
+    logic [XLEN-1:0]        count;
+    logic                   known;    // count final, no register-form setup waiting
+    logic [LOOP_SLOT_W-1:0] slot;     // loop-buffer slot of the start packet
+    logic                   fresh;    // the start packet is still ahead, capture will follow
+    logic                   started;  // capture has run since the start packet
+    logic                   body;     // body held in the loop buffer, a hint for F0
+  } fetch_loop_t;
+
   typedef struct packed {
     logic                   valid;
     op_t [MAX_ISSUE_W-1:0]  ops;       // op k of the packet in ops[k]
