@@ -25,7 +25,7 @@ module tb_control
   localparam int unsigned LINES = IRQ_N + 1;  // line IRQ_N is the NMI
   localparam int unsigned LINE_BYTES = ISSUE_W * OP_BYTES;
   localparam int unsigned VREG_PORTS = 4;
-  localparam int unsigned MAX_PAIRS = 16;
+  localparam int unsigned MAX_PAIRS = 256;
 
   typedef enum int {
     HOLD_ACK,
@@ -125,9 +125,6 @@ module tb_control
   logic last_valid;
   int pair_taken[MAX_PAIRS];
   int pair_gap[MAX_PAIRS];
-  longint unsigned itcm_busy_from = 0;
-  longint unsigned itcm_busy_to = 0;
-  logic itcm_busy = 1'b0;
   logic fixed_seen = 1'b0;
   int fixed_beats;
   longint unsigned fixed_first;
@@ -561,8 +558,7 @@ module tb_control
         gap = int'(cycle - last_cycle);
         pair_taken[index]++;
         if (gap > pair_gap[index]) pair_gap[index] = gap;
-        if (gap > 1 && !itcm_busy && !(itcm_busy_to != 0 && last_cycle >= itcm_busy_from
-                                        && last_cycle <= itcm_busy_to + 2)) begin
+        if (gap > 1) begin
           fail($sformatf(
                "back-edge %08h to %08h took %0d cycles at cycle %0d",
                pair_end[index],
@@ -728,19 +724,17 @@ module tb_control
     logic [7:0] image[$];
     resp_e resp;
     logic aborted;
+    longint unsigned started;
     for (int offset = 0; offset < bytes; offset++) begin
       image.push_back(tb_top.itcm_words[(addr+offset)/16][8*((addr+offset)%16)+:8]);
     end
-    itcm_busy      = 1'b1;
-    itcm_busy_from = cycle;
+    started = cycle;
     dma.write_bytes(ITCM_DMA_BASE + addr, image, 16, resp, aborted);
-    // End after the observer has counted and checked this edge, whatever
-    // order the simulator resumes the two in.
+    // End after the observer has counted this edge, whatever order the
+    // simulator resumes the two in.
     if (rst_ni) wait (counted_at == $realtime);
-    itcm_busy_to = cycle;
-    itcm_busy    = 1'b0;
     $display("tb control: ITCM rewrite of %0d bytes at %08h in cycles %0d to %0d", bytes, addr,
-             itcm_busy_from, itcm_busy_to);
+             started, cycle);
     if (aborted || resp != RESP_OKAY) fail($sformatf("ITCM rewrite got %s", resp.name()));
   endtask
 
@@ -750,17 +744,9 @@ module tb_control
     resp_e resp;
     logic aborted;
     int accepted;
-    if (!dtcm) begin
-      itcm_busy      = 1'b1;
-      itcm_busy_from = cycle;
-    end
     dma.fixed_bursts(dtcm ? DTCM_BASE + addr : ITCM_DMA_BASE + addr, size,
                      dtcm ? tb_top.dtcm_words[addr/16] : tb_top.itcm_words[addr/16], beats,
                      bursts, accepted, resp, aborted);
-    if (!dtcm) begin
-      itcm_busy_to = cycle;
-      itcm_busy    = 1'b0;
-    end
     if (accepted != beats * bursts) fail($sformatf("FIXED writes at %08h: %0d of %0d beats",
                                                    addr, accepted, beats * bursts));
     if (aborted || resp != RESP_OKAY) fail($sformatf("FIXED writes at %08h got %s", addr,
