@@ -185,6 +185,33 @@ def interrupt_replay(log_path):
     return entries
 
 
+def loaded_itcm(image, plusargs):
+    """The ITCM as the testbench loads it, with the +itcm_old words in place of the image's."""
+    loaded = bytearray(image)
+    for arg in plusargs:
+        if arg.startswith('+itcm_old='):
+            for entry in arg.split('=', 1)[1].split(','):
+                address, word = (int(text, 16) for text in entry.split(':'))
+                loaded[address:address + 4] = word.to_bytes(4, 'little')
+    return bytes(loaded)
+
+
+def itcm_trace(log_path, image):
+    """The ITCM writes and the op words of the testbench's log. A write puts
+    the image's own bytes back, so its data comes from the image."""
+    trace = sy_model.ItcmTrace()
+    if log_path.is_file():
+        for line in log_path.read_text().splitlines():
+            fields = line.split()
+            if len(fields) >= 3 and fields[1] == 'O':
+                trace.ops[int(fields[0])] = tuple(int(word, 16) for word in fields[2:])
+            elif len(fields) == 4 and fields[1] == 'W':
+                address, size = int(fields[2], 16), int(fields[3])
+                trace.writes.setdefault(int(fields[0]), []).append(
+                    (address, image[address:address + size]))
+    return trace
+
+
 def read_dump(path, size):
     data = bytearray()
     for line in path.read_text().split():
@@ -241,7 +268,11 @@ def run_case(name, build, seed, args, verilator):
     model = sy_model.Model({key: params[key] for key in
                             ('issue_w', 'vlen', 'n_salu', 'itcm_bytes', 'dtcm_bytes')},
                            quiet=True, axi=BusMemory(case.axi_error))
-    result = model.run(itcm, dtcm, case.boot, stop, replay)
+    if args.model_only:
+        result = model.run(itcm, dtcm, case.boot, stop, replay)
+    else:
+        result = model.run(loaded_itcm(itcm, case.plusargs), dtcm, case.boot, stop, replay,
+                           trace=itcm_trace(rtl_log, itcm))
     (case_dir / 'model.log').write_text(result.log_text())
     if result.flags:
         problems.append(f'model flags the program: {result.flags[0]}')

@@ -110,6 +110,7 @@ class Branch:
     target: int
     left: int                  # delay packets still to execute
     rearm: tuple = None        # (target, delay) re-armed by RETE on landing
+    at: int = -1               # index of the packet that took it
 
 
 @dataclass
@@ -129,6 +130,13 @@ class PacketLog:
     lp: list = field(default_factory=list)
     a: list = field(default_factory=list)
     m: list = field(default_factory=list)
+
+
+@dataclass
+class ItcmTrace:
+    """What the testbench saw of the ITCM: DMA writes and the op words that ran."""
+    writes: dict = field(default_factory=dict)   # packet count at the response -> [(addr, data)]
+    ops: dict = field(default_factory=dict)      # packet index -> op words
 
 
 @dataclass
@@ -166,7 +174,9 @@ class Model:
 
     # STATE
     def reset(self, itcm, dtcm, boot):
-        self.itcm = bytes(itcm).ljust(self.itcm_bytes, b'\0')[:self.itcm_bytes]
+        self.itcm = bytearray(bytes(itcm).ljust(self.itcm_bytes, b'\0')[:self.itcm_bytes])
+        self.line_bytes = 4 * self.issue_w
+        self.versions = {}          # written line -> [(packet count, line bytes)]
         self.dtcm = np.zeros(self.dtcm_bytes, dtype=np.uint8)
         dtcm = bytes(dtcm)[:self.dtcm_bytes]
         self.dtcm[:len(dtcm)] = np.frombuffer(dtcm, dtype=np.uint8)
@@ -195,7 +205,15 @@ class Model:
         self.branch = None
         self.shadow_left = 0
 
-        self.captured = set()
+        self.slots = {}             # loop-buffer slot -> (address, op words)
+        self.next_slot = 0
+        self.start_slot = [None, None]
+        self.back_edge_to = None
+        self.redirect_mark = -1     # writes up to this packet count precede the last redirect
+        self.entry_allow = None     # (vector line, mark) for the handler's first packet
+        self.enabled = [False] * 17
+        self.enabled_at = [None] * 17
+        self._track_enables(-1)
         self.loop_setup_at = [None, None]
         self.loop_mvc_at = [None, None]
 
@@ -207,8 +225,9 @@ class Model:
         self.halted = False
 
     # RUN
-    def run(self, itcm, dtcm, boot=0, stop=None, replay=(), max_packets=1_000_000):
+    def run(self, itcm, dtcm, boot=0, stop=None, replay=(), max_packets=1_000_000, trace=None):
         self.reset(itcm, dtcm, boot)
+        self.trace = trace
         interrupts, bus_errors = {}, set()
         # Two entries can share a packet index: an NMI taken before the first
         # packet of an irq handler.
@@ -223,6 +242,9 @@ class Model:
 
         reason = 'max packets'
         while self.index < max_packets:
+            if trace is not None:
+                for address, data in trace.writes.get(self.index, ()):
+                    self._itcm_write(address, data)
             for ident in interrupts.get(self.index, ()):
                 self._interrupt(ident)
             committed = self._step()
@@ -246,23 +268,28 @@ class Model:
             print(f'flag: {text}', file=sys.stderr)
 
     # FETCH AND STATIC CHECKS
-    def _packet_at(self, pc):
-        if pc not in self.packets:
-            self.packets[pc] = self._form_packet(pc)
-        return self.packets[pc]
-
-    def _form_packet(self, pc):
-        ops = []
+    def _chain(self, pc):
+        """Op words from pc to the first op without the parallel bit, at most ISSUE_W."""
+        words = []
         address = pc
-        while True:
+        while len(words) < self.issue_w:
             offset = address % self.itcm_bytes
-            word = int.from_bytes(self.itcm[offset:offset + 4], 'little')
-            ops.append(decode(word, address))
-            if not word >> 31:
+            words.append(int.from_bytes(self.itcm[offset:offset + 4], 'little'))
+            if not words[-1] >> 31:
                 break
-            if len(ops) == self.issue_w:
-                return Packet(pc, ops, len(ops), f'chain longer than {self.issue_w} ops')
             address = (address + 4) & MASK32
+        return tuple(words)
+
+    def _packet_at(self, pc, words):
+        key = (pc, words)
+        if key not in self.packets:
+            self.packets[key] = self._form_packet(pc, words)
+        return self.packets[key]
+
+    def _form_packet(self, pc, words):
+        ops = [decode(word, (pc + 4 * k) & MASK32) for k, word in enumerate(words)]
+        if words[-1] >> 31:
+            return Packet(pc, ops, len(ops), f'chain longer than {self.issue_w} ops')
         packet = Packet(pc, ops, len(ops))
 
         for op in ops:
@@ -376,6 +403,13 @@ class Model:
 
         self.log.append(f'{self.index} I {ident} {pc:08x}')
         self._land_scalar()
+        # The vector line may have been read at prioritization, any time
+        # after the line was enabled.
+        self.redirect_mark = self.index - 1
+        self.back_edge_to = None
+        entry = NMI_ENTRY if ident == NMI_ID else ident + 1
+        mark = self.enabled_at[ident] if self.enabled_at[ident] is not None else -1
+        self.entry_allow = (self._vector_address(entry) // self.line_bytes, mark)
         if ident == NMI_ID:
             self.cr[NRP] = pc
             csr = (csr & ~NPGIE) | (NPGIE if csr & GIE else 0) | NMI_ACTIVE
@@ -385,6 +419,7 @@ class Model:
             csr = (csr & ~PGIE) | (PGIE if csr & GIE else 0)
             self.pc = self._vector_address(ident + 1)
         self.cr[CSR] = csr & ~GIE
+        self._track_enables(self.index - 1)
 
     def _exception(self, cause, pc, address=0):
         csr = self.cr[CSR]
@@ -395,6 +430,7 @@ class Model:
             self.halted = True
             return
         self.log.append(f'{self.index} X {cause} {pc:08x}')
+        self.redirect_mark = self.index
         self.index += 1
         self._land_scalar()
 
@@ -411,6 +447,7 @@ class Model:
         self.shadow_left = 0
         csr = (csr & ~EPGIE) | (EPGIE if csr & GIE else 0) | EXC_ACTIVE
         self.cr[CSR] = csr & ~GIE
+        self._track_enables(self.index - 1)
         self.pc = self._vector_address(EXC_ENTRY)
 
     # PACKET
@@ -425,19 +462,25 @@ class Model:
         try:
             effects = self._execute(pc)
         except PacketException as exc:
+            self.back_edge_to = self.entry_allow = None
             self._exception(exc.cause, pc, exc.address)
             return None
+        self.back_edge_to = self.entry_allow = None
 
         effects()
         for message in dict.fromkeys(self.packet_flags):
             self._flag(message)
         self._write_log(pc)
+        self._track_enables(self.index)
         self.index += 1
         self.scalar_count += 1
         return pc
 
     def _execute(self, pc):
-        packet = self._packet_at(pc)
+        slot = self._slot_for(pc)
+        words = self._words_for(pc, slot)
+        self.ran_words = words
+        packet = self._packet_at(pc, words)
         if packet.error:
             raise PacketException(ILLEGAL)
         ops = packet.ops
@@ -501,9 +544,8 @@ class Model:
             if op.name in ('ld', 'st'):
                 access = self._scalar_access(op, i, scalar)
 
-        # Loop buffer capture
-        capture = self._captures(pc)
-        if capture and len(self.captured) >= LOOP_BUFFER:
+        # Loop buffer slot
+        if slot is not None and slot[0] >= LOOP_BUFFER:
             raise PacketException(LOOP_OVERFLOW)
 
         # AXI access goes out last, once nothing else can stop the packet
@@ -512,8 +554,8 @@ class Model:
             loaded = self._memory_access(access)
 
         def effects():
-            if capture:
-                self.captured.add(pc)
+            if slot is not None:
+                self._record(pc, words, slot)
             self._commit(packet, ops, passes, results, scalar, access, loaded)
 
         return effects
@@ -617,21 +659,104 @@ class Model:
         return None if access['write'] else value & mask
 
     # LOOP BUFFER
-    def _active_ranges(self):
-        ranges = []
-        for lc, ls, le in LOOP_REGS:
-            if self.cr[lc]:
-                ranges.append((self.cr[ls], self.cr[le]))
-        return ranges
+    # Slots are taken in execution order. The start packet of a loop takes
+    # slot 0, or the next slot inside the live body of the other loop, and
+    # its back-edge returns to that slot.
+    def _active(self, n):
+        lc, ls, le = LOOP_REGS[n]
+        return (self.cr[ls], self.cr[le]) if self.cr[lc] else None
 
-    def _captures(self, pc):
-        if pc in self.captured:
-            return False
-        return any(start <= pc <= end for start, end in self._active_ranges())
+    def _covered(self, pc):
+        return any(span and span[0] <= pc <= span[1] for span in map(self._active, (0, 1)))
 
-    def _prune_captured(self):
-        ranges = self._active_ranges()
-        self.captured = {a for a in self.captured if any(s <= a <= e for s, e in ranges)}
+    def _slot_for(self, pc):
+        """(slot, loop whose start packet this is, or None), or None outside live bodies."""
+        if not self._covered(pc):
+            return None
+        n = self.back_edge_to
+        if n is not None and self.start_slot[n] is not None and self._active(n)[0] == pc:
+            return self.start_slot[n], n
+        for n in (0, 1):
+            span = self._active(n)
+            if span and span[0] == pc:
+                other = self._active(1 - n)
+                inside = other is not None and other[0] < pc <= other[1]
+                return (self.next_slot if inside else 0), n
+        return self.next_slot, None
+
+    def _record(self, pc, words, slot):
+        number, start = slot
+        self.slots[number] = (pc, words)
+        self.next_slot = number + 1
+        if start is not None:
+            self.start_slot[start] = number
+
+    def _release(self):
+        self.slots = {number: entry for number, entry in self.slots.items()
+                      if self._covered(entry[0])}
+
+    # ITCM WRITES AND THE WORDS THAT RUN
+    def _itcm_write(self, address, data):
+        count = self.index
+        if self.trace is not None:
+            self.log.append(f'{count} W {address:08x} {len(data)}')
+        lines = range(address // self.line_bytes,
+                      (address + len(data) + self.line_bytes - 1) // self.line_bytes)
+        for line in lines:
+            self.versions.setdefault(line, [(-1, self._line(line))])
+        for offset, byte in enumerate(data):
+            self.itcm[(address + offset) % self.itcm_bytes] = byte
+        for line in lines:
+            self.versions[line].append((count, self._line(line)))
+
+    def _line(self, line):
+        start = line * self.line_bytes % self.itcm_bytes
+        return bytes(self.itcm[start:start + self.line_bytes])
+
+    def _older_copy_allowed(self, pc, words):
+        """Every fetch line of the packet holds words that were current after its mark."""
+        lines = {}
+        for k, word in enumerate(words):
+            address = ((pc + 4 * k) & MASK32) % self.itcm_bytes
+            lines.setdefault(address // self.line_bytes, []).append((address, word))
+        for line, ops in lines.items():
+            mark = self.redirect_mark
+            if self.entry_allow and self.entry_allow[0] == line:
+                mark = min(mark, self.entry_allow[1])
+            history = self.versions.get(line, [(-1, self._line(line))])
+            first = max(i for i, (count, _) in enumerate(history) if count <= mark)
+            if not any(all(int.from_bytes(copy[a % self.line_bytes:a % self.line_bytes + 4],
+                                          'little') == word for a, word in ops)
+                       for _, copy in history[first:]):
+                return False
+        return True
+
+    def _words_for(self, pc, slot):
+        """The words the packet runs: the loop-buffer copy of its slot, or the ITCM
+        words, or the testbench's words where an older copy is allowed."""
+        recorded = self.slots.get(slot[0]) if slot is not None else None
+        if recorded is not None and recorded[0] == pc:
+            expected = recorded[1]
+        else:
+            recorded = None
+            expected = self._chain(pc)
+        ran = self.trace.ops.get(self.index) if self.trace is not None else None
+        if ran is None or ran == expected or recorded is not None:
+            return expected
+        if len(ran) <= self.issue_w and self._older_copy_allowed(pc, ran):
+            return ran
+        return expected
+
+    def _track_enables(self, index):
+        csr, ier = self.cr[CSR], self.cr[IER]
+        for ident in range(17):
+            if ident == NMI_ID:
+                on = not csr & NMI_ACTIVE
+            else:
+                on = bool(csr & GIE) and bool(ier >> ident & 1)
+            if on and not self.enabled[ident]:
+                self.enabled_at[ident] = index
+            self.enabled[ident] = on
 
     # COMMIT
     def _commit(self, packet, ops, passes, results, scalar, access, loaded):
@@ -721,7 +846,9 @@ class Model:
         self.cr[cr] = value
         if cr in LOOP_CREGS:
             self.loop_mvc_at[LOOP_CREGS[cr]] = self.scalar_count
-            self._prune_captured()
+            if cr in (LS0, LS1):
+                self.start_slot[LOOP_CREGS[cr]] = None
+            self._release()
 
     def _sync(self, mask, memory):
         named = {i for i in range(16) if mask >> i & 1}
@@ -806,17 +933,19 @@ class Model:
             if self.cr[lc]:
                 next_pc = self.cr[ls]
                 back_edge = True
+                self.back_edge_to = n
             else:
-                self._prune_captured()
+                self._release()
 
         if self.branch is not None:
             self.branch.left -= 1
             if self.branch.left == 0:
                 next_pc = self.branch.target
-                rearm = self.branch.rearm
+                rearm, taken_at = self.branch.rearm, self.branch.at
+                self.redirect_mark = taken_at
                 self.branch = None
                 if rearm:
-                    self.branch = Branch(self._wrap(rearm[0]), rearm[1])
+                    self.branch = Branch(self._wrap(rearm[0]), rearm[1], at=taken_at)
                     self.shadow_left = rearm[1] + 1
 
         if self.shadow_left:
@@ -824,7 +953,7 @@ class Model:
         if any(op.name in BRANCH_OPS for op in ops):
             self.shadow_left = BRANCH_DELAY
         if branch_target is not None:
-            self.branch = Branch(branch_target, BRANCH_DELAY)
+            self.branch = Branch(branch_target, BRANCH_DELAY, at=self.index)
             if returns:
                 self._return(returns)
 
@@ -833,7 +962,8 @@ class Model:
             lc, ls, le = LOOP_REGS[n]
             self.cr[lc], self.cr[ls], self.cr[le] = count, start, end
             self.loop_setup_at[n] = self.scalar_count
-            self._prune_captured()
+            self.start_slot[n] = None
+            self._release()
 
         self.pc = next_pc
 
@@ -1038,6 +1168,8 @@ class Model:
     def _write_log(self, pc):
         n = self.index
         out = [f'{n} @ {pc:08x}']
+        if self.trace is not None:
+            out.append(f'{n} O ' + ' '.join(f'{word:08x}' for word in self.ran_words))
         log = self.plog
         out += [f'{n} R {idx} {value & MASK32:08x}' for idx, value in sorted(log.r, key=_idx)]
         out += [f'{n} P {idx} {value}' for idx, value in sorted(log.p, key=_idx)]

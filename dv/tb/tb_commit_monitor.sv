@@ -10,32 +10,39 @@
 
 module tb_commit_monitor
   import sy_pkg::*;
+  import sy_axi_pkg::*;
 #(
   parameter int unsigned VLEN        = 128,
+  parameter int unsigned ITCM_BYTES  = 32768,
   parameter int unsigned DTCM_BANKS  = 8,
   parameter int unsigned DTCM_BANK_W = 32
 ) (
-  input  logic clk_i,
-  input  logic rst_ni,
-  output logic stopped_o
+  input  logic   clk_i,
+  input  logic   rst_ni,
+  input  s_req_t s_req_i,
+  input  s_rsp_t s_rsp_i,
+  output logic   stopped_o
 );
 
   localparam int unsigned LP_W = VLEN / 8;
   localparam int unsigned ACC_W = (VLEN / LANE_W) * ACC_LANE_W;
   localparam int unsigned BANK_BYTES = DTCM_BANK_W / 8;
   localparam int unsigned VREG_PORTS = 4;
+  localparam int unsigned OP_SLOTS = $size(dut.trc_commit_ops);
 
   // line order inside one packet
   typedef enum logic [3:0] {
-    RANK_IRQ    = 4'd0,
-    RANK_HEADER = 4'd1,
-    RANK_SREG   = 4'd2,
-    RANK_PRED   = 4'd3,
-    RANK_CREG   = 4'd4,
-    RANK_VREG   = 4'd5,
-    RANK_LPRED  = 4'd6,
-    RANK_ACC    = 4'd7,
-    RANK_MEM    = 4'd8
+    RANK_ITCM   = 4'd0,
+    RANK_IRQ    = 4'd1,
+    RANK_HEADER = 4'd2,
+    RANK_OPS    = 4'd3,
+    RANK_SREG   = 4'd4,
+    RANK_PRED   = 4'd5,
+    RANK_CREG   = 4'd6,
+    RANK_VREG   = 4'd7,
+    RANK_LPRED  = 4'd8,
+    RANK_ACC    = 4'd9,
+    RANK_MEM    = 4'd10
   } rank_e;
 
   localparam int IGNORED = -1;
@@ -56,6 +63,8 @@ module tb_commit_monitor
   int arrivals;
   int errors;
   logic stopped;
+  logic running;  // a packet has committed or faulted since reset
+  s_ax_t itcm_writes[$];  // ITCM write bursts waiting for their response, oldest first
   logic kernel_open;
   logic kernel_closed;
   longint kernel_cycles;
@@ -77,6 +86,8 @@ module tb_commit_monitor
     packets       = 0;
     arrivals      = 0;
     stopped       = 1'b0;
+    running       = 1'b0;
+    itcm_writes.delete();
     kernel_open   = 1'b0;
     kernel_closed = 1'b0;
     kernel_cycles = 0;
@@ -137,6 +148,7 @@ module tb_commit_monitor
         end
         if (!stopped) begin
           add_line(packets, RANK_HEADER, 0, $sformatf("%0d @ %08h", packets, dut.trc_commit_pc));
+          add_line(packets, RANK_OPS, 0, ops_text(packets));
           packets++;
           if (stop_set && dut.trc_commit_pc == stop_pc) stopped = 1'b1;
         end
@@ -152,11 +164,62 @@ module tb_commit_monitor
         end
       end
 
+      if (dut.trc_commit_valid || dut.trc_exc_valid) running = 1'b1;
+
       // Writes come after the packet events of the same edge, because
       // latency-1 writes show in their packet's commit cycle.
       collect_writes();
+      collect_itcm_writes();
     end
   end
+
+  // The op words that ran, up to the first op without the parallel bit.
+  function automatic string ops_text(input int packet);
+    string text;
+    text = $sformatf("%0d O", packet);
+    for (int slot = 0; slot < OP_SLOTS; slot++) begin
+      logic [31:0] op;
+      op = dut.trc_commit_ops[slot];
+      if ($isunknown(op)) begin
+        report($sformatf("packet %0d op %0d unknown on the trace", packet, slot));
+        break;
+      end
+      text = {text, $sformatf(" %08h", op)};
+      if (!op[31]) break;
+    end
+    return text;
+  endfunction
+
+  // ITCM WRITES
+  // A DMA write into the ITCM is logged at its OKAY response as the packet
+  // count at that edge, which includes a packet committed on the same edge.
+  // Writes before the first packet belong to the image load.
+  function automatic void collect_itcm_writes();
+    if (s_req_i.aw_valid && s_rsp_i.aw_ready && s_req_i.aw.addr >= ITCM_DMA_BASE
+        && s_req_i.aw.addr < ITCM_DMA_BASE + ITCM_BYTES) begin
+      itcm_writes.push_back(s_req_i.aw);
+    end
+    if (s_rsp_i.b_valid && s_req_i.b_ready && itcm_writes.size() != 0
+        && s_rsp_i.b.id == itcm_writes[0].id) begin
+      s_ax_t burst;
+      logic [31:0] size;
+      logic [31:0] first;
+      logic [31:0] last;
+      burst = itcm_writes.pop_front();
+      size  = 32'd1 << burst.size;
+      first = burst.addr;
+      last  = (burst.addr & ~(size - 1)) + size * (burst.burst == BURST_INCR ? burst.len + 1 : 1);
+      if (burst.burst == BURST_WRAP) begin
+        first = burst.addr & ~(size * (burst.len + 1) - 1);
+        last  = first + size * (burst.len + 1);
+      end
+      if (last > ITCM_DMA_BASE + ITCM_BYTES) last = ITCM_DMA_BASE + ITCM_BYTES;
+      if (s_rsp_i.b.resp == RESP_OKAY && running && !stopped) begin
+        add_line(packets, RANK_ITCM, 0, $sformatf("%0d W %08h %0d", packets,
+                                                  first - ITCM_DMA_BASE, last - first));
+      end
+    end
+  endfunction
 
   // WRITES
   task automatic collect_writes();

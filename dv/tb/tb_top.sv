@@ -91,11 +91,14 @@ module tb_top
 
   tb_commit_monitor #(
     .VLEN       (VLEN),
+    .ITCM_BYTES (ITCM_BYTES),
     .DTCM_BANKS (DTCM_BANKS),
     .DTCM_BANK_W(DTCM_BANK_W)
   ) monitor (
     .clk_i    (clk),
     .rst_ni   (rst_n),
+    .s_req_i  (s_axi_req),
+    .s_rsp_i  (s_axi_rsp),
     .stopped_o(stopped)
   );
 
