@@ -1,6 +1,6 @@
 from dv.model import isa
-from dv.tests.common import Case, align, emit, finish, itcm_rewrite_arg, line_bytes, nops, \
-    program, rewrite_count_problems, sim_lines, trace, wait_loop
+from dv.tests.common import Case, align, emit, finish, itcm_rewrite_arg, line_bytes, loop_pairs, \
+    nops, program, rewrite_count_problems, sim_lines, trace, wait_loop, zero_backedge_arg
 
 LEAD = (4, 5, 6, 7, 8, 10)  # packets from the trigger to the branch
 BEATS, BURSTS = 16, 4   # FIXED writes, one beat a cycle
@@ -44,7 +44,7 @@ def build(params):
             branches.append((kind, lead, f'{name}_trigger', f'{name}_branch'))
 
     # The same branch inside the body of a loop, in its first pass, so that
-    # the delay packets are captured.
+    # the delay packets are recorded in the loop buffer.
     for kind in ('single', 'fixed'):
         for lead in LEAD:
             name = f'loop_{kind}_{lead}'
@@ -111,4 +111,6 @@ def build(params):
                                 f'cycle {end}')
         return problems
 
-    return Case(prog, sim_check=sim_check, plusargs=[rewrite, fixed_arg, '+commit_trace'])
+    return Case(prog, sim_check=sim_check,
+                plusargs=[rewrite, fixed_arg, zero_backedge_arg(loop_pairs(prog, params)),
+                          '+commit_trace'])

@@ -186,6 +186,57 @@ def address_list(name, *pairs):
     return f'+{name}=' + ','.join(':'.join(f'{value:x}' for value in pair) for pair in pairs)
 
 
+def packet_ops(prog, params):
+    """(address, decoded ops) of every packet of the image."""
+    from dv.model.decode import decode
+    image = prog.image(params['itcm_bytes'])
+    for start in prog.packets:
+        ops, address = [], start
+        while len(ops) < params['issue_w']:
+            word = int.from_bytes(image[address:address + 4], 'little')
+            ops.append(decode(word, address))
+            if not word >> 31:
+                break
+            address += 4
+        yield start, ops
+
+
+def loop_pairs(prog, params, steady=False):
+    """(end, start) of every loop that a setup in the image arms.
+
+    With steady, only the loops whose end and start packets hold no memory,
+    vector, SYNC or branch op, which could hold EX1 at the back-edge."""
+    packets = dict(packet_ops(prog, params))
+    pairs = set()
+    for address, ops in packets.items():
+        for op in ops:
+            if op.name in ('loop', 'loopi'):
+                start = address + 4 * op.f['start']
+                pairs.add((start + 4 * op.f['len'], start))
+    if steady:
+        def quiet(address):
+            return all(op.unit in ('salu', 'ctl') and op.name not in ('b', 'br', 'sync')
+                       for op in packets.get(address, []))
+        pairs = {(end, start) for end, start in pairs if quiet(end) and quiet(start)}
+    return sorted(pairs)
+
+
+def zero_backedge_arg(pairs):
+    """+zero_backedge for (end, start) address pairs."""
+    return address_list('zero_backedge', *pairs)
+
+
+def model_exception_problems(case_dir, result):
+    """A problem unless the testbench's log raised exactly the model's exceptions."""
+    expected = [(int(fields[2]), int(fields[3], 16)) for fields in map(str.split, result.log)
+                if fields[1] == 'X']
+    raised = [(cause, pc) for _, cause, pc in log_events(case_dir, 'X')]
+    if raised != expected:
+        return [f'exceptions {[(c, hex(p)) for c, p in raised]}, model '
+                f'{[(c, hex(p)) for c, p in expected]}']
+    return []
+
+
 def wait_loop(prog, count):
     """About count cycles of one-packet LOOP0 passes, which leave LC0 at 0."""
     emit(prog, isa.loopi(0, 3, 0, min(count, 127)))

@@ -1,6 +1,7 @@
 from dv.model import isa
 from dv.tests.common import Case, align, const, emit, finish, irq_script, itcm_rewrite_arg, \
-    line_bytes, log_events, nops, program, rewrite_count_problems, sim_lines, wait_loop
+    line_bytes, log_events, loop_pairs, nops, program, rewrite_count_problems, sim_lines, \
+    wait_loop, zero_backedge_arg
 
 BANK = 5
 LOAD_BASE = 0x4000
@@ -85,5 +86,6 @@ def build(params):
         return problems
 
     return Case(prog, interrupts=True, sim_check=sim_check, traffic=(TRAFFIC_BASE, TRAFFIC_BYTES),
-                plusargs=[rewrite, script, '+commit_trace', '+ack_check', '+latency_lines=1',
+                plusargs=[rewrite, script, zero_backedge_arg(loop_pairs(prog, params)),
+                          '+commit_trace', '+ack_check', '+latency_lines=1',
                           f'+latency_max={LIMIT}', '+irq_wait_max=3000'])

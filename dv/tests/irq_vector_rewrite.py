@@ -22,7 +22,10 @@ def build(params):
     # Each handler's first packet adds a step that the testbench loads old and
     # the DMA rewrites new. The step is guarded by p6, which is set only for
     # the second request, so a withdrawn request that is taken after all
-    # changes nothing.
+    # changes nothing. The second request rises after the write response, so
+    # it is prioritized after the write and its handler must run the new
+    # step. The model allows either copy of a vector line written after the
+    # line was enabled, so the check below holds the second request to it.
     old_words = []
     here = prog.addr
     for line, _, _, _ in BLOCKS:
@@ -83,12 +86,40 @@ def build(params):
                                for label, address in rewrites)
     stream = f'+dma_stream={STREAM_BASE + BANK * width:x}:0:16'
 
+    image = prog.image(params['itcm_bytes'])
+    ends = [labels[f'line{line}_pulse'] for line, _, _, _ in BLOCKS[1:]] + [labels['stop']]
+
     def sim_check(case_dir, result, params):
         problems = rewrite_count_problems(case_dir, len(rewrites))
-        taken = {line for _, line, _ in log_events(case_dir, 'I')}
+        takes = log_events(case_dir, 'I')
+        taken = {line for _, line, _ in takes}
         missing = [line for line, _, _, _ in BLOCKS if line not in taken]
         if missing:
             problems.append(f'no entry for lines {missing}')
+        ran, commits, written = {}, {}, {}
+        for text in (case_dir / 'rtl.log').read_text().splitlines():
+            fields = text.split()
+            if fields[1] == 'O':
+                ran[int(fields[0])] = int(fields[2], 16)
+            elif fields[1] == '@':
+                commits.setdefault(int(fields[2], 16), int(fields[0]))
+            elif fields[1] == 'W':
+                written[int(fields[2], 16)] = int(fields[0])
+        for (line, _, _, _), end in zip(BLOCKS, ends):
+            held = [packet for packet, ident, pc in takes
+                    if ident == line and labels[f'line{line}_held'] <= pc < end]
+            address = entry_address(params, line)
+            new = int.from_bytes(image[address:address + 4], 'little')
+            raised = commits.get(labels[f'line{line}_held'])
+            if raised is None or written.get(address, raised) >= raised:
+                problems.append(f'the write of the vector line of line {line} did not respond '
+                                f'before the second request rose')
+            if not held:
+                problems.append(f'the second request of line {line} was not taken')
+            for packet in held:
+                if ran.get(packet) != new:
+                    problems.append(f'handler of line {line} at packet {packet} ran '
+                                    f'{ran.get(packet, 0):08x}, not the new {new:08x}')
         return problems
 
     return Case(prog, interrupts=True, sim_check=sim_check,

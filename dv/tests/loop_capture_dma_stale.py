@@ -1,6 +1,6 @@
 from dv.model import isa
 from dv.tests.common import Case, align, emit, finish, itcm_old_arg, itcm_rewrite_arg, line_bytes, \
-    nops, program, rewrite_count_problems
+    loop_pairs, nops, program, rewrite_count_problems, zero_backedge_arg
 
 BODY = 16
 COUNT = 8
@@ -18,9 +18,11 @@ def build(params):
     # The DMA writes the line of packet 13 with the image's words while the
     # first pass runs, from a trigger that moves along the pass, so that in
     # some block the write lands after fetch has read the line and before the
-    # packet is captured. The step is guarded off until the last pass, which
-    # leaves the body by a branch and comes back to packet 12, so the line is
-    # read again long after the write and the new step must run.
+    # packet is recorded. The first pass may run either copy, and every later
+    # pass must replay the one it recorded. The step is guarded off until the
+    # last pass, which leaves the body by a branch and comes back to packet
+    # 12. Packets 12 and 13 then take slots that held other packets, so they
+    # are fetched after the redirect and the new step must run.
     for trigger in range(PATCHED):
         name = f'capture_{trigger}'
         emit(prog, isa.movk(24, 0))
@@ -60,4 +62,6 @@ def build(params):
     def sim_check(case_dir, result, params):
         return rewrite_count_problems(case_dir, len(rewrites))
 
-    return Case(prog, sim_check=sim_check, plusargs=[old, rewrite, '+commit_trace'])
+    return Case(prog, sim_check=sim_check,
+                plusargs=[old, rewrite, zero_backedge_arg(loop_pairs(prog, params)),
+                          '+commit_trace'])

@@ -1,6 +1,6 @@
 from dv.model import isa
 from dv.tests.common import Case, align, emit, finish, itcm_old_arg, itcm_rewrite_arg, line_bytes, \
-    nops, program, rewrite_count_problems
+    loop_pairs, nops, program, rewrite_count_problems, zero_backedge_arg
 
 BODY = 16
 COUNT = 12
@@ -14,14 +14,16 @@ def build(params):
     line = line_bytes(params)
     patched = []  # (address of the patched op, old word)
     rewrites = []  # (label, count, line address)
+    names = []
 
-    # The first pass captures the whole body. The second moves the end to
+    # The first pass records the whole body. The second moves the end to
     # packet 7, so packets 8 to 15 are released. The DMA then writes the line
     # of packet 8 with the image's words, which differ from the words loaded
     # at start only in packet 8's step, and the guard of that step is true
     # only on the exit path. In the last pass a branch out of the body and
-    # back to the end packet refetches that line, so the exit must run the
-    # new step.
+    # back to the end packet is a redirect after the write response, and
+    # packet 8 lies in no live body, so the exit must run the new step. Every
+    # back-edge, to the first end and to the moved one, takes no cycle.
     for n in (0, 1):
         for pad in (0, 1):
             name = f'stale{n}_{pad}'
@@ -49,6 +51,7 @@ def build(params):
                     emit(prog, isa.addi(5 + k % 4, 5 + k % 4, 1))
             emit(prog, isa.addi(10, 10, 1))
             rewrites.append((f'{name}_0', WRITE_PASS, f'{name}_8'))
+            names.append(name)
 
             here = prog.addr
             prog.at(0x3000 + 0x100 * (2 * n + pad))
@@ -66,4 +69,6 @@ def build(params):
     def sim_check(case_dir, result, params):
         return rewrite_count_problems(case_dir, len(rewrites))
 
-    return Case(prog, sim_check=sim_check, plusargs=[old, rewrite, '+commit_trace'])
+    moved = [(labels[f'{name}_{NEW_END}'], labels[f'{name}_0']) for name in names]
+    backedges = zero_backedge_arg(loop_pairs(prog, params) + moved)
+    return Case(prog, sim_check=sim_check, plusargs=[old, rewrite, backedges, '+commit_trace'])

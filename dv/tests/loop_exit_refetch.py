@@ -32,8 +32,8 @@ def counted_loop(prog, name, body, count, pad=0):
         emit(prog, isa.addi(5 + k % 4, 5 + k % 4, 1))
 
 
-def exit_problems(events, labels, exits, windows):
-    """Exits that took a cycle, outside the ITCM rewrite windows; also the exits measured."""
+def exit_problems(events, labels, exits):
+    """Exits that took a cycle, and the exits measured."""
     commits = [(cycle, pc) for cycle, kind, _, pc in events if kind == 'commit']
     problems, measured = [], set()
     for end, exit_name in exits:
@@ -41,8 +41,6 @@ def exit_problems(events, labels, exits, windows):
         for index in range(1, len(commits)):
             (before, previous), (cycle, pc) = commits[index - 1], commits[index]
             if pc != at_exit or previous != at_end:
-                continue
-            if any(low <= before <= high + 2 for low, high in windows):
                 continue
             if any(kind != 'commit' and before <= at <= cycle for at, kind, _, _ in events):
                 continue
@@ -84,12 +82,13 @@ def build(params):
     emit(prog, isa.mvc_to('ier', 1))
     emit(prog, isa.mvc_to('csr', 1))
 
-    # The DMA rewrites the body several times while the loop runs. These
-    # back-edges are not bounded, because a rewrite that lands after F0 has
-    # passed the end packet's line without following costs a refetch.
+    # The DMA rewrites the body several times while the loop runs. The write
+    # leaves the loop buffer as it is, so these back-edges and exits take no
+    # cycle either.
     for index, (body, count, passes) in enumerate(REWRITTEN):
         name = f'rewritten{index}'
         counted_loop(prog, name, body, count)
+        edges.append((f'{name}_end', name))
         exit_packet(prog, exits, name, 1 + index % 4)
         rewrites += [(name, at) for at in passes]
 
@@ -133,13 +132,14 @@ def build(params):
             if next_low <= high:
                 problems.append(f'ITCM rewrites overlap at cycle {next_low}')
         events = trace(case_dir)
-        found, measured = exit_problems(events, labels, exits, windows)
+        found, measured = exit_problems(events, labels, exits)
         problems += found
         pairs = {(labels[end], labels[start]) for end, start in edges}
         found, seen = backedge_problems(events, pairs)
         problems += found
         problems += [f'back-edge {end} to {start} never taken' for end, start in edges
-                     if start.startswith('returned') and (labels[end], labels[start]) not in seen]
+                     if start.startswith(('returned', 'rewritten'))
+                     and (labels[end], labels[start]) not in seen]
         for group in ('rewritten', 'interrupted', 'returned'):
             if not any(name.startswith(group) for name in measured):
                 problems.append(f'no {group} loop exit was measured')

@@ -1,6 +1,6 @@
 from dv.model import isa
 from dv.tests.common import Case, align, armed_after_rewrite_problems, emit, finish, itcm_old_arg, \
-    itcm_rewrite_arg, line_bytes, nops, program
+    itcm_rewrite_arg, line_bytes, loop_pairs, nops, program, zero_backedge_arg
 from dv.tests.loop_setup_dma_new import BODY, COUNT, NEW_STEP, OLD_STEP, WAIT
 
 
@@ -10,10 +10,13 @@ def build(params):
     ops = line // 4
     olds = []
     blocks = []  # (trigger label, patched label, label of the move to LC0)
+    names = []
 
     # As in loop_setup_dma_new, but LOOP0 over the body is armed by moves to
     # LS0, LE0 and LC0, as a handler restores a loop, instead of a setup. The
-    # write lands while the one-packet wait loop, also LOOP0, is live.
+    # write lands while the one-packet wait loop, also LOOP0, is live. No
+    # redirect follows the write, so the passes may run the old words as
+    # long as each replays the copy that the first pass recorded.
     for pad in (0, 1, ops - 1):
         for patched in (0, BODY - 1):
             name = f'mvc_{pad}_{patched}'
@@ -44,6 +47,7 @@ def build(params):
                     emit(prog, isa.addi(5 + k % 4, 5 + k % 4, 1))
             emit(prog, isa.addi(9, 9, 1))
             blocks.append((f'{name}_trigger', f'{name}_{patched}', f'{name}_armed'))
+            names.append(name)
     finish(prog)
 
     labels = prog.labels
@@ -54,4 +58,6 @@ def build(params):
     def sim_check(case_dir, result, params):
         return armed_after_rewrite_problems(case_dir, labels, blocks)
 
-    return Case(prog, sim_check=sim_check, plusargs=[old, rewrite, '+commit_trace'])
+    armed = [(labels[f'{name}_{BODY - 1}'], labels[f'{name}_0']) for name in names]
+    backedges = zero_backedge_arg(loop_pairs(prog, params) + armed)
+    return Case(prog, sim_check=sim_check, plusargs=[old, rewrite, backedges, '+commit_trace'])

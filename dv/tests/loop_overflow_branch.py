@@ -1,27 +1,29 @@
 from dv.model import isa
-from dv.tests.common import Case, align, emit, finish, log_events, nops, program, skipping_handler
+from dv.tests.common import Case, align, emit, finish, model_exception_problems, nops, program, \
+    skipping_handler
 
 PASS_REG, VISIT_REG = 24, 25
-# name: (body, count, {branch packet: (guard, register, value, target)}, packet that faults)
+# name: (body, count, {branch packet: (guard, register, value, target)})
 SHAPES = {
-    'gap': (40, 3, {3: (3, PASS_REG, 1, 24)}, 16),
-    'revisit': (40, 2, {12: (3, VISIT_REG, 0, 4)}, 32),
-    'revisit_fit': (24, 2, {20: (3, VISIT_REG, 0, 2)}, None),
-    'alternate': (48, 3, {3: (3, PASS_REG, 1, 26), 12: (5, PASS_REG, 2, 44)}, 10),
+    'gap': (40, 3, {3: (3, PASS_REG, 1, 24)}),
+    'revisit': (40, 2, {12: (3, VISIT_REG, 0, 4)}),
+    'revisit_fit': (24, 2, {20: (3, VISIT_REG, 0, 2)}),
+    'alternate': (48, 3, {3: (3, PASS_REG, 1, 26), 12: (5, PASS_REG, 2, 44)}),
 }
 
 
 def build(params):
     prog = program(params)
     skipping_handler(prog, params)
-    faults = []
 
     # Branches inside the body make the passes run different packets, or
-    # the same packets twice, with no DMA write anywhere. The loop buffer
-    # must count distinct packets, not the length of the trace. The pass
-    # count sits in packet 0, which no branch lands on, and the packet after
-    # a branch counts its visits.
-    for name, (body, count, branches, fault) in SHAPES.items():
+    # the same packets twice, with no DMA write anywhere. Slots follow the
+    # packets as they run and each back-edge returns to slot 0, so a packet
+    # run twice in a pass takes two slots and a skipped one takes none. The
+    # pass count sits in packet 0, which no branch lands on,
+    # and the packet after a branch counts its visits. The model gives the
+    # exceptions.
+    for name, (body, count, branches) in SHAPES.items():
         setters = {packet - 2: packet for packet in branches}
         visits = {packet + 1 for packet, (_, register, _, _) in branches.items()
                   if register == VISIT_REG}
@@ -48,18 +50,9 @@ def build(params):
                 emit(prog, isa.addi(1 + k % 4, 1 + k % 4, 1))
         prog.label(f'{name}_after')
         emit(prog, isa.mvc_from(6, 'lc0'))
-        if fault is not None:
-            faults.append(f'{name}_{fault}')
     finish(prog)
 
-    labels = prog.labels
-
     def sim_check(case_dir, result, params):
-        raised = [(cause, pc) for _, cause, pc in log_events(case_dir, 'X')]
-        expected = [(5, labels[label]) for label in faults]
-        if raised != expected:
-            return [f'exceptions {[(c, hex(p)) for c, p in raised]}, '
-                    f'expected cause 5 at {[hex(p) for _, p in expected]}']
-        return []
+        return model_exception_problems(case_dir, result)
 
     return Case(prog, sim_check=sim_check)

@@ -1,6 +1,6 @@
 from dv.model import isa
 from dv.tests.common import Case, align, emit, finish, itcm_rewrite_arg, line_bytes, log_events, \
-    nops, program, rewrite_count_problems, skipping_handler
+    loop_pairs, nops, program, rewrite_count_problems, skipping_handler, zero_backedge_arg
 
 BODY = 39
 TRIGGERS = (2, 10, 18, 26)   # first-pass packets whose commit starts the write
@@ -9,8 +9,8 @@ WRITTEN = (4, 30)            # body packet whose line is written: captured alrea
 
 def build(params):
     # The DMA rewrites a line of the body with its own words during the
-    # first pass. The write drops the loop buffer, but the 33rd distinct
-    # packet of the pass must still raise the loop-overflow exception.
+    # first pass. The write leaves the loop buffer as it is, and the packet
+    # that takes the 33rd slot must raise the loop-overflow exception.
     return overflow_case(params, 'over', BODY, TRIGGERS, WRITTEN)
 
 
@@ -51,4 +51,5 @@ def overflow_case(params, prefix, body, triggers, written_packets, overflow=32):
                             f'expected cause 5 at {[hex(p) for _, p in expected]}')
         return problems
 
-    return Case(prog, sim_check=sim_check, plusargs=[rewrite])
+    return Case(prog, sim_check=sim_check,
+                plusargs=[rewrite, zero_backedge_arg(loop_pairs(prog, params))])

@@ -1,10 +1,10 @@
 from dv.model import isa
-from dv.tests.common import Case, align, emit, finish, itcm_rewrite_arg, line_bytes, log_events, \
-    nops, program, rewrite_count_problems, skipping_handler
+from dv.tests.common import Case, align, emit, finish, itcm_rewrite_arg, line_bytes, loop_pairs, \
+    model_exception_problems, nops, program, rewrite_count_problems, skipping_handler, \
+    zero_backedge_arg
 
 BODY = 40
 SKIP_FROM, SKIP_TO = 3, 24   # the first pass branches over packets 7 to 23
-OVERFLOW = 16                # 33rd distinct packet, reached in the second pass
 TRIGGERS = ((2, 1), (30, 1), (8, 1), (12, 1))   # (packet, pass) whose commit starts the write
 WRITTEN = (4, 10, 30)
 
@@ -14,11 +14,10 @@ def build(params):
     line = line_bytes(params)
     skipping_handler(prog, params)
     rewrites = []
-    blocks = []
 
-    # The first pass runs 23 distinct packets and the second adds the rest,
-    # so the count of distinct packets must outlive a DMA write that drops
-    # the loop buffer in either pass, and no packet may count twice.
+    # The first pass skips packets 7 to 23 and the second runs them all, so
+    # packet 32 of the second pass takes the 33rd slot. A DMA write in either
+    # pass must not change the count. The model gives the exceptions.
     for trigger, seen in TRIGGERS:
         for written in WRITTEN:
             name = f'gap_{trigger}_{written}'
@@ -41,7 +40,6 @@ def build(params):
             prog.label(f'{name}_after')
             emit(prog, isa.mvc_from(6, 'lc0'))
             rewrites.append((f'{name}_{trigger}', seen, f'{name}_{written}'))
-            blocks.append(f'{name}_{OVERFLOW}')
     finish(prog)
 
     labels = prog.labels
@@ -49,12 +47,8 @@ def build(params):
                                for trigger, seen, written in rewrites)
 
     def sim_check(case_dir, result, params):
-        problems = rewrite_count_problems(case_dir, len(rewrites))
-        raised = [(cause, pc) for _, cause, pc in log_events(case_dir, 'X')]
-        expected = [(5, labels[label]) for label in blocks]
-        if raised != expected:
-            problems.append(f'exceptions {[(c, hex(p)) for c, p in raised]}, '
-                            f'expected cause 5 at {[hex(p) for _, p in expected]}')
-        return problems
+        return rewrite_count_problems(case_dir, len(rewrites)) \
+            + model_exception_problems(case_dir, result)
 
-    return Case(prog, sim_check=sim_check, plusargs=[rewrite])
+    return Case(prog, sim_check=sim_check,
+                plusargs=[rewrite, zero_backedge_arg(loop_pairs(prog, params))])

@@ -1,6 +1,6 @@
 from dv.model import isa
 from dv.tests.common import Case, align, emit, finish, itcm_rewrite_arg, line_bytes, log_events, \
-    nops, program, rewrite_count_problems, skipping_handler
+    loop_pairs, nops, program, rewrite_count_problems, skipping_handler, zero_backedge_arg
 
 BODY = 30
 COUNT = 4
@@ -14,9 +14,8 @@ def build(params):
     skipping_handler(prog, params)
     rewrites = []
 
-    # A body that fits the loop buffer. Every packet was counted in the first
-    # pass, so a DMA write that drops the buffer in a later pass must not
-    # count them again.
+    # A body that fits the loop buffer. Each back-edge returns to slot 0, so
+    # a DMA write in a later pass must not move any packet past slot 29.
     for trigger, seen in TRIGGERS:
         for written in WRITTEN:
             name = f'later_{trigger}_{seen}_{written}'
@@ -44,4 +43,5 @@ def build(params):
             problems.append(f'exceptions {raised}, expected none')
         return problems
 
-    return Case(prog, sim_check=sim_check, plusargs=[rewrite])
+    return Case(prog, sim_check=sim_check,
+                plusargs=[rewrite, zero_backedge_arg(loop_pairs(prog, params))])

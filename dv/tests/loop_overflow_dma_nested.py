@@ -1,6 +1,6 @@
 from dv.model import isa
 from dv.tests.common import Case, align, emit, finish, itcm_rewrite_arg, line_bytes, log_events, \
-    nops, program, rewrite_count_problems, skipping_handler
+    loop_pairs, nops, program, rewrite_count_problems, skipping_handler, zero_backedge_arg
 
 # (head, inner, tail) packet counts of the outer body; the head ends with
 # the inner setup and two packets after it
@@ -17,11 +17,12 @@ def build(params):
     rewrites = []
     faults = []
 
-    # LOOP1 holds LOOP0 in its body, and the two bodies count together. The
-    # DMA rewrites a line of either while they run. The big shape has 39
-    # distinct packets and must fault on the fourth tail packet of the first
-    # outer pass, so it has no second outer pass to write in. The fit shape
-    # must not fault at all.
+    # LOOP1 holds LOOP0 in its body, and the two bodies count together: the
+    # inner start takes the slot after the head, and each inner back-edge
+    # returns to it. The DMA rewrites a line of either while they run. The
+    # big shape takes 39 slots and must fault on the fourth tail packet of
+    # the first outer pass, the 33rd slot, so it has no second outer pass to
+    # write in. The fit shape must not fault at all.
     for shape, (head, inner, tail) in SHAPES.items():
         for part, index, seen in TRIGGERS:
             if shape == 'big' and seen > INNER_COUNT:
@@ -67,4 +68,5 @@ def build(params):
                             f'expected cause 5 at {[hex(p) for _, p in expected]}')
         return problems
 
-    return Case(prog, sim_check=sim_check, plusargs=[rewrite])
+    return Case(prog, sim_check=sim_check,
+                plusargs=[rewrite, zero_backedge_arg(loop_pairs(prog, params))])

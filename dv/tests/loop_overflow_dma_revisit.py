@@ -1,10 +1,10 @@
 from dv.model import isa
-from dv.tests.common import Case, align, emit, finish, itcm_rewrite_arg, line_bytes, log_events, \
-    nops, program, rewrite_count_problems, skipping_handler
+from dv.tests.common import Case, align, emit, finish, itcm_rewrite_arg, line_bytes, loop_pairs, \
+    model_exception_problems, nops, program, rewrite_count_problems, skipping_handler, \
+    zero_backedge_arg
 
 BODY = 40
 BACK_FROM, BACK_TO = 12, 4   # the first visit of packet 12 branches back to packet 4
-OVERFLOW = 32                # 33rd distinct packet, since packets 4 to 15 run twice
 TRIGGERS = (2, 7)            # first commit of the packet starts the write
 WRITTEN = (4, 14, 30)
 
@@ -14,10 +14,10 @@ def build(params):
     line = line_bytes(params)
     skipping_handler(prog, params)
     rewrites = []
-    blocks = []
 
-    # The pass runs packets 4 to 15 twice. A DMA write that drops the loop
-    # buffer before the second visit must not make them count twice.
+    # The pass runs packets 4 to 15 twice, and each visit takes slots of its
+    # own, so packet 20 takes the 33rd slot. A DMA write before or after the
+    # second visit must not change the count. The model gives the exceptions.
     for trigger in TRIGGERS:
         for written in WRITTEN:
             name = f'revisit_{trigger}_{written}'
@@ -40,7 +40,6 @@ def build(params):
             prog.label(f'{name}_after')
             emit(prog, isa.mvc_from(6, 'lc0'))
             rewrites.append((f'{name}_{trigger}', f'{name}_{written}'))
-            blocks.append(f'{name}_{OVERFLOW}')
     finish(prog)
 
     labels = prog.labels
@@ -48,12 +47,8 @@ def build(params):
                                for trigger, written in rewrites)
 
     def sim_check(case_dir, result, params):
-        problems = rewrite_count_problems(case_dir, len(rewrites))
-        raised = [(cause, pc) for _, cause, pc in log_events(case_dir, 'X')]
-        expected = [(5, labels[label]) for label in blocks]
-        if raised != expected:
-            problems.append(f'exceptions {[(c, hex(p)) for c, p in raised]}, '
-                            f'expected cause 5 at {[hex(p) for _, p in expected]}')
-        return problems
+        return rewrite_count_problems(case_dir, len(rewrites)) \
+            + model_exception_problems(case_dir, result)
 
-    return Case(prog, sim_check=sim_check, plusargs=[rewrite])
+    return Case(prog, sim_check=sim_check,
+                plusargs=[rewrite, zero_backedge_arg(loop_pairs(prog, params))])

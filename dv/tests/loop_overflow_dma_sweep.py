@@ -8,6 +8,6 @@ WRITTEN = (0, OVERFLOW)
 
 def build(params):
     # The trigger moves one packet at a time, so that in some block the DMA
-    # write is granted in the cycle in which packet 31 or 32 is captured.
-    # The drop of the loop buffer must not lose that packet's count.
+    # write is granted in the cycle in which packet 31 or 32 takes its slot.
+    # The write must not change the slot that packet takes.
     return overflow_case(params, 'sweep', BODY, TRIGGERS, WRITTEN, OVERFLOW)

@@ -1,7 +1,8 @@
 from dv.model import isa
-from dv.tests.common import Case, emit, finish, nops, program, skipping_handler
+from dv.tests.common import Case, emit, finish, model_exception_problems, nops, program, \
+    skipping_handler
 
-BODY = 24  # distinct packets, so the body fits the loop buffer
+BODY = 24
 
 
 def build(params):
@@ -14,7 +15,9 @@ def build(params):
     nops(prog, 2)
 
     # The first pass branches back once from packet 16 to packet 2, so it
-    # runs 42 packets but only 24 distinct ones, and no pass may overflow.
+    # runs 42 packets in 24 addresses. Slots follow the packets as they run,
+    # so packet 14 of the second visit takes the 33rd slot and raises the
+    # loop-overflow exception. The model gives the exceptions.
     for k in range(BODY):
         prog.label(f'body_{k}')
         if k == 14:
@@ -28,4 +31,8 @@ def build(params):
     prog.label('after')
     emit(prog, isa.mvc_from(5, 'lc0'))
     finish(prog)
-    return Case(prog)
+
+    def sim_check(case_dir, result, params):
+        return model_exception_problems(case_dir, result)
+
+    return Case(prog, sim_check=sim_check)

@@ -1,6 +1,6 @@
 from dv.model import isa
 from dv.tests.common import Case, align, emit, finish, itcm_rewrite_arg, line_bytes, log_events, \
-    nops, program, rewrite_count_problems, skipping_handler
+    loop_pairs, nops, program, rewrite_count_problems, skipping_handler, zero_backedge_arg
 
 BODY = 36
 OVERFLOW = 32
@@ -16,9 +16,8 @@ def build(params):
     blocks = []
 
     # The trigger moves toward the setup, so that the DMA write is granted
-    # around the commit of the setup and the first packets of the pass can be
-    # held for a refetch of a marked line. A held packet must take one step
-    # of the count, not two.
+    # around the commit of the setup and the first packets of the pass. A
+    # packet must take one slot whichever copy of its line it runs.
     for lead in range(LEAD):
         for written in WRITTEN:
             name = f'setup_{lead}_{written}'
@@ -51,4 +50,5 @@ def build(params):
                             f'expected cause 5 at {[hex(p) for _, p in expected]}')
         return problems
 
-    return Case(prog, sim_check=sim_check, plusargs=[rewrite])
+    return Case(prog, sim_check=sim_check,
+                plusargs=[rewrite, zero_backedge_arg(loop_pairs(prog, params))])

@@ -1,6 +1,6 @@
 from dv.model import isa
 from dv.tests.common import Case, align, armed_after_rewrite_problems, const, emit, finish, \
-    itcm_old_arg, itcm_rewrite_arg, line_bytes, nops, program
+    itcm_old_arg, itcm_rewrite_arg, line_bytes, loop_pairs, nops, program, zero_backedge_arg
 from dv.tests.loop_setup_dma_new import BASE_REG, LOADED, NEW_STEP, OLD_STEP, STRIDE_REG
 
 BODY = 6
@@ -22,9 +22,10 @@ def build(params):
     # LOOP0 runs its body once while the DMA rewrites a line of it, and falls
     # through. After the write response the same body is armed again by
     # moves to LC0 (and LE0), with LS0 left as it was, and entered by a
-    # branch. Every pass of the armed loop must run the new words. The
-    # patched step is guarded off in the first run, which may still see the
-    # old words.
+    # branch. The loop fell through and the branch is a redirect after the
+    # write response, so every pass of the armed loop must run the new
+    # words. The patched step is guarded off in the first run, which may
+    # still see the old words.
     for moves in ARMING:
         for patched in PATCHED:
             name = f'rearm_{"_".join(moves)}_{patched}'
@@ -68,9 +69,11 @@ def build(params):
     rewrite = itcm_rewrite_arg((labels[trigger], 1, labels[patched] // line * line, line)
                                for trigger, patched, _ in blocks)
 
-    # The arming move must commit after the write response, or the block
-    # tests nothing the interface promises.
+    # The arming move must commit after the write response, or the branch
+    # after it need not be a redirect that follows the write.
     def sim_check(case_dir, result, params):
         return armed_after_rewrite_problems(case_dir, labels, blocks)
 
-    return Case(prog, sim_check=sim_check, plusargs=[old, rewrite, '+commit_trace'])
+    return Case(prog, sim_check=sim_check,
+                plusargs=[old, rewrite, zero_backedge_arg(loop_pairs(prog, params)),
+                          '+commit_trace'])

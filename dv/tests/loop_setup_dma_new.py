@@ -1,6 +1,6 @@
 from dv.model import isa
 from dv.tests.common import Case, align, armed_after_rewrite_problems, const, emit, finish, \
-    itcm_old_arg, itcm_rewrite_arg, line_bytes, nops, program
+    itcm_old_arg, itcm_rewrite_arg, line_bytes, loop_pairs, nops, program, zero_backedge_arg
 
 BODY = 6
 COUNT = 8
@@ -39,7 +39,9 @@ def build(params):
 
     # The DMA rewrites the line of one body packet while the core waits in
     # a one-packet loop whose lines do not reach that line. LOOP0 over the
-    # body is set up after the write response.
+    # body is set up after the write response, with no redirect between, so
+    # the first pass may run the words that fetch read before the write and
+    # every later pass must replay what the first pass recorded.
     for pad in (0, 1, ops - 1):
         for patched in (0, 2, BODY - 1):
             name = f'wait_{pad}_{patched}'
@@ -76,9 +78,11 @@ def build(params):
     rewrite = itcm_rewrite_arg((labels[trigger], 1, labels[patched] // line * line, line)
                                for trigger, patched, _ in blocks)
 
-    # The setup must commit after the write response, or the block tests
-    # nothing the interface promises.
+    # The setup must commit after the write response, or the block does not
+    # test a loop armed on words that have already changed.
     def sim_check(case_dir, result, params):
         return armed_after_rewrite_problems(case_dir, labels, blocks)
 
-    return Case(prog, sim_check=sim_check, plusargs=[old, rewrite, '+commit_trace'])
+    return Case(prog, sim_check=sim_check,
+                plusargs=[old, rewrite, zero_backedge_arg(loop_pairs(prog, params)),
+                          '+commit_trace'])

@@ -2,7 +2,8 @@ import random
 
 from dv.gen import gen
 from dv.model import isa
-from dv.tests.common import EXC_ENTRY, Case, emit, itcm_rewrite_arg, line_bytes, nops
+from dv.tests.common import EXC_ENTRY, Case, emit, itcm_rewrite_arg, line_bytes, loop_pairs, nops, \
+    zero_backedge_arg
 
 PREAMBLE = 0xC00
 HANDLER = 0x800
@@ -48,9 +49,14 @@ def build(params, seed=1):
 
     # The DMA rewrites program lines with their own words from random
     # commits, into live loops, fetch-buffer lines and the loop buffer alike.
+    # The back-edges are timed where neither the end nor the start packet
+    # can hold EX1 by itself, which memory, vector, SYNC and branch ops can.
     rewrites = [(rng.choice(body), 1, rng.choice(body) // line * line, line)
                 for _ in range(REWRITES)]
     plusargs = [itcm_rewrite_arg(rewrites), f'+irq_random={rng.choice((1, 2, 4))}',
                 '+irq_random_mask=ffff', f'+nmi_random={rng.choice((0, 1))}']
+    steady = loop_pairs(prog, params, steady=True)
+    if steady:
+        plusargs.append(zero_backedge_arg(steady))
     return Case(prog, boot=prog.labels['mix_boot'], interrupts=True, traffic=TRAFFIC,
                 axi_error=AXI_ERROR, plusargs=plusargs)
