@@ -33,6 +33,8 @@ LAT_SALU, LAT_SLOAD, LAT_VALU, LAT_VMAC, LAT_VLOAD = 1, 3, 2, 4, 4
 BRANCH_DELAY = 3
 LOOP_BUFFER = 32
 LOOP_RULE_DISTANCE = 3
+LS_MOVE_DISTANCE = 4
+ITCM_WORD = 16         # bytes that a DMA write leaves old or new together
 
 LOOP_REGS = ((LC0, LS0, LE0), (LC1, LS1, LE1))
 BRANCH_OPS = ('b', 'br')
@@ -111,6 +113,7 @@ class Branch:
     left: int                  # delay packets still to execute
     rearm: tuple = None        # (target, delay) re-armed by RETE on landing
     at: int = -1               # index of the packet that took it
+    returns: bool = False
 
 
 @dataclass
@@ -176,7 +179,7 @@ class Model:
     def reset(self, itcm, dtcm, boot):
         self.itcm = bytearray(bytes(itcm).ljust(self.itcm_bytes, b'\0')[:self.itcm_bytes])
         self.line_bytes = 4 * self.issue_w
-        self.versions = {}          # written line -> [(packet count, line bytes)]
+        self.versions = {}          # written ITCM word -> [(packet count, bytes)]
         self.dtcm = np.zeros(self.dtcm_bytes, dtype=np.uint8)
         dtcm = bytes(dtcm)[:self.dtcm_bytes]
         self.dtcm[:len(dtcm)] = np.frombuffer(dtcm, dtype=np.uint8)
@@ -209,13 +212,16 @@ class Model:
         self.next_slot = 0
         self.start_slot = [None, None]
         self.back_edge_to = None
+        self.unrecorded = False     # pass after a return or a move to LS
+        self.single_pass = [False, False]   # set up with count 0 and not yet at its end
         self.redirect_mark = -1     # writes up to this packet count precede the last redirect
-        self.entry_allow = None     # (vector line, mark) for the handler's first packet
+        self.entry_allow = None     # (vector line, mark) until the first redirect after entry
         self.enabled = [False] * 17
         self.enabled_at = [None] * 17
         self._track_enables(-1)
         self.loop_setup_at = [None, None]
         self.loop_mvc_at = [None, None]
+        self.loop_ls_at = [None, None]
 
         self.marks = {key: np.zeros(self.dtcm_bytes, dtype=bool)
                       for key in ('scalar_load', 'scalar_store', 'vector_load', 'vector_store')}
@@ -465,7 +471,7 @@ class Model:
             self.back_edge_to = self.entry_allow = None
             self._exception(exc.cause, pc, exc.address)
             return None
-        self.back_edge_to = self.entry_allow = None
+        self.back_edge_to = None
 
         effects()
         for message in dict.fromkeys(self.packet_flags):
@@ -664,14 +670,24 @@ class Model:
     # its back-edge returns to that slot.
     def _active(self, n):
         lc, ls, le = LOOP_REGS[n]
-        return (self.cr[ls], self.cr[le]) if self.cr[lc] else None
+        return (self.cr[ls], self.cr[le]) if self.cr[lc] or self.single_pass[n] else None
+
+    def _outermost(self):
+        spans = [self._active(n) for n in (0, 1)]
+        if spans[1] and (not spans[0] or spans[1][0] <= spans[0][0] <= spans[0][1] <= spans[1][1]):
+            return 1
+        return 0 if spans[0] else None
 
     def _covered(self, pc):
         return any(span and span[0] <= pc <= span[1] for span in map(self._active, (0, 1)))
 
     def _slot_for(self, pc):
-        """(slot, loop whose start packet this is, or None), or None outside live bodies."""
-        if not self._covered(pc):
+        """(slot, loop whose start packet this is, or None), or None outside live bodies
+        and in a pass that records nothing."""
+        if self.unrecorded and self.back_edge_to is not None \
+                and self.back_edge_to == self._outermost():
+            self.unrecorded = False
+        if self.unrecorded or not self._covered(pc):
             return None
         n = self.back_edge_to
         if n is not None and self.start_slot[n] is not None and self._active(n)[0] == pc:
@@ -694,39 +710,42 @@ class Model:
     def _release(self):
         self.slots = {number: entry for number, entry in self.slots.items()
                       if self._covered(entry[0])}
+        if self._active(0) is None and self._active(1) is None:
+            self.unrecorded = False
 
     # ITCM WRITES AND THE WORDS THAT RUN
     def _itcm_write(self, address, data):
         count = self.index
         if self.trace is not None:
             self.log.append(f'{count} W {address:08x} {len(data)}')
-        lines = range(address // self.line_bytes,
-                      (address + len(data) + self.line_bytes - 1) // self.line_bytes)
-        for line in lines:
-            self.versions.setdefault(line, [(-1, self._line(line))])
+        words = range(address // ITCM_WORD, (address + len(data) + ITCM_WORD - 1) // ITCM_WORD)
+        for word in words:
+            self.versions.setdefault(word, [(-1, self._itcm_word(word))])
         for offset, byte in enumerate(data):
             self.itcm[(address + offset) % self.itcm_bytes] = byte
-        for line in lines:
-            self.versions[line].append((count, self._line(line)))
+        for word in words:
+            self.versions[word].append((count, self._itcm_word(word)))
 
-    def _line(self, line):
-        start = line * self.line_bytes % self.itcm_bytes
-        return bytes(self.itcm[start:start + self.line_bytes])
+    def _itcm_word(self, word):
+        start = word * ITCM_WORD % self.itcm_bytes
+        return bytes(self.itcm[start:start + ITCM_WORD])
 
     def _older_copy_allowed(self, pc, words):
-        """Every fetch line of the packet holds words that were current after its mark."""
-        lines = {}
-        for k, word in enumerate(words):
+        """Every 128-bit ITCM word of the packet holds ops that were current in it
+        at some point after its mark: the last redirect, or for the vector line
+        after an entry, the point where that interrupt was enabled."""
+        groups = {}
+        for k, op in enumerate(words):
             address = ((pc + 4 * k) & MASK32) % self.itcm_bytes
-            lines.setdefault(address // self.line_bytes, []).append((address, word))
-        for line, ops in lines.items():
+            groups.setdefault(address // ITCM_WORD, []).append((address % ITCM_WORD, op))
+        for word, ops in groups.items():
             mark = self.redirect_mark
-            if self.entry_allow and self.entry_allow[0] == line:
+            if self.entry_allow and self.entry_allow[0] == word * ITCM_WORD // self.line_bytes:
                 mark = min(mark, self.entry_allow[1])
-            history = self.versions.get(line, [(-1, self._line(line))])
+            history = self.versions.get(word, [(-1, self._itcm_word(word))])
             first = max(i for i, (count, _) in enumerate(history) if count <= mark)
-            if not any(all(int.from_bytes(copy[a % self.line_bytes:a % self.line_bytes + 4],
-                                          'little') == word for a, word in ops)
+            if not any(all(int.from_bytes(copy[offset:offset + 4], 'little') == op
+                           for offset, op in ops)
                        for _, copy in history[first:]):
                 return False
         return True
@@ -845,9 +864,14 @@ class Model:
             value &= 0xF
         self.cr[cr] = value
         if cr in LOOP_CREGS:
-            self.loop_mvc_at[LOOP_CREGS[cr]] = self.scalar_count
+            n = LOOP_CREGS[cr]
+            self.loop_mvc_at[n] = self.scalar_count
             if cr in (LS0, LS1):
-                self.start_slot[LOOP_CREGS[cr]] = None
+                self.loop_ls_at[n] = self.scalar_count
+                self.start_slot[n] = None
+                self.unrecorded = True
+            if cr in (LC0, LC1):
+                self.single_pass[n] = False
             self._release()
 
     def _sync(self, mask, memory):
@@ -927,6 +951,9 @@ class Model:
             if back_edge or pc != self.cr[le]:
                 continue
             self._check_loop_rules(n, bool(self.cr[lc]))
+            if self.single_pass[n]:
+                self.single_pass[n] = False
+                self._release()
             if not self.cr[lc]:
                 continue
             self.cr[lc] -= 1
@@ -943,6 +970,9 @@ class Model:
                 next_pc = self.branch.target
                 rearm, taken_at = self.branch.rearm, self.branch.at
                 self.redirect_mark = taken_at
+                self.entry_allow = None
+                if self.branch.returns and self._covered(next_pc):
+                    self.unrecorded = True
                 self.branch = None
                 if rearm:
                     self.branch = Branch(self._wrap(rearm[0]), rearm[1], at=taken_at)
@@ -953,7 +983,8 @@ class Model:
         if any(op.name in BRANCH_OPS for op in ops):
             self.shadow_left = BRANCH_DELAY
         if branch_target is not None:
-            self.branch = Branch(branch_target, BRANCH_DELAY, at=self.index)
+            self.branch = Branch(branch_target, BRANCH_DELAY, at=self.index,
+                                 returns=bool(returns))
             if returns:
                 self._return(returns)
 
@@ -961,8 +992,10 @@ class Model:
             n, count, start, end = setup
             lc, ls, le = LOOP_REGS[n]
             self.cr[lc], self.cr[ls], self.cr[le] = count, start, end
+            self.single_pass[n] = count == 0
             self.loop_setup_at[n] = self.scalar_count
             self.start_slot[n] = None
+            self.unrecorded = False
             self._release()
 
         self.pc = next_pc
@@ -987,6 +1020,9 @@ class Model:
         if counting and moved is not None and self.scalar_count - moved < LOOP_RULE_DISTANCE:
             self.packet_flags.append(f'MVC to a LOOP{n} register fewer than 3 packets before '
                                      f'its end packet')
+        elif counting and self.loop_ls_at[n] is not None \
+                and self.scalar_count - self.loop_ls_at[n] < LS_MOVE_DISTANCE:
+            self.packet_flags.append(f'MVC to LS{n} fewer than 4 packets before its end packet')
 
     # VECTOR SIDE
     def _vread(self, idx):
