@@ -274,8 +274,11 @@ def run_case(name, build, seed, args, verilator):
         result = model.run(loaded_itcm(itcm, case.plusargs), dtcm, case.boot, stop, replay,
                            trace=itcm_trace(rtl_log, itcm))
     (case_dir / 'model.log').write_text(result.log_text())
-    if result.flags:
-        problems.append(f'model flags the program: {result.flags[0]}')
+    unexpected = [flag for flag in result.flags if not any(text in flag for text in case.flags)]
+    if unexpected:
+        problems.append(f'model flags the program: {unexpected[0]}')
+    problems += [f'model does not flag {text!r}' for text in case.flags
+                 if not any(text in flag for flag in result.flags)]
     if result.reason != case.end:
         problems.append(f'model ended by {result.reason}')
     if case.check:

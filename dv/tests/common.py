@@ -24,6 +24,7 @@ class Case:
     check: Optional[Callable] = None  # check(dtcm, params) -> list of messages
     sim_check: Optional[Callable] = None  # sim_check(case_dir, result, params) -> list of messages
     end: str = 'stop'  # how the model run must end ('double fault' for a planned one)
+    flags: list = field(default_factory=list)  # text of every rule violation the model must flag
     random_init: bool = False  # start the core from a random two-state value, seeded by the run
 
 

@@ -7,6 +7,7 @@ COUNT = 6
 # after the first start, and some at the least distance before the end
 MOVES = [(16, 0, 6), (16, 4, 0), (16, 0, 0), (12, 0, 8), (8, 3, 0), (8, 0, 7), (6, 1, 0),
          (5, 0, 3), (5, 0, 4)]
+SHORT = 'fewer than 4 packets before its end packet'
 
 
 def build(params):
@@ -41,8 +42,9 @@ def build(params):
                     else:
                         emit(prog, isa.addi(5 + k % 4, 5 + k % 4, 1))
                 emit(prog, isa.addi(9, 9, 1))
-                for start in {first, moved}:
-                    edges.append((f'{name}_{body - 1}', f'{name}_{start}'))
+                if body - first - 2 >= 4:
+                    for start in {first, moved}:
+                        edges.append((f'{name}_{body - 1}', f'{name}_{start}'))
 
     # An outer LOOP1 whose start moves later in its second pass while an
     # inner LOOP0 of two packets runs inside both starts.
@@ -74,8 +76,10 @@ def build(params):
 
     labels = prog.labels
 
-    # Every back-edge, before and after the move, is timed against the
-    # instruction set's rule that the start follows the end with no bubble.
+    # A move to LS 3 packets before the end breaks the distance rule, which
+    # the model must flag, and its back-edges are not timed. Every other
+    # back-edge, before and after the move, must follow the end with no
+    # bubble.
     def sim_check(case_dir, result, params):
         pairs = {(labels[end], labels[start]) for end, start in edges}
         problems, seen = backedge_problems(trace(case_dir), pairs)
@@ -83,4 +87,4 @@ def build(params):
                      if (labels[end], labels[start]) not in seen]
         return problems
 
-    return Case(prog, sim_check=sim_check, plusargs=['+commit_trace'])
+    return Case(prog, sim_check=sim_check, plusargs=['+commit_trace'], flags=[SHORT])
