@@ -39,9 +39,9 @@ Parts
      - decode legality, DTCM arbitration, vector queue, RAM wrapper, VALU against the model's vector functions
 
 A test passes when the simulation ends without an assertion failure or
-timeout, the model reports no flag, the two write logs are equal, the final
-DTCM equals the model's outside the background-traffic window, and the test's
-own checks hold. The testbench's cycle watchdog (``+max_cycles``) fails a run
+timeout, the model reports no flag but those the test names, the two write
+logs are equal, the final DTCM equals the model's outside the
+background-traffic window, and the test's own checks hold. The testbench's cycle watchdog (``+max_cycles``) fails a run
 that hangs.
 
 Write log
@@ -57,12 +57,16 @@ lower case and fixed width.
 
    * - Line
      - Meaning
+   * - ``n W addr bytes``
+     - DMA write to ``bytes`` ITCM bytes from ``addr``, whose response came in the commit cycle of packet ``n - 1`` or later and before packet ``n`` committed
    * - ``n I id retpc``
      - interrupt taken before packet ``n`` (id 0 to 15, or 16 for the NMI)
    * - ``n X cause pc``
      - exception raised by the packet at ``pc`` (decimal cause)
    * - ``n @ pc``
      - header of a committed packet
+   * - ``n O op ...``
+     - the op words the packet ran, from the trace
    * - ``n R idx value``
      - scalar register write
    * - ``n P idx bit``
@@ -78,13 +82,50 @@ lower case and fixed width.
    * - ``n M addr byte``
      - one DTCM byte written by the core
 
-Inside a packet the header comes first, then R, P, C, V, L and A lines by
-index, then M lines by address. Writes belong to the packet that issued them,
+Inside a packet the header comes first, then the O line, then R, P, C, V, L
+and A lines by index, then M lines by address. The W and I lines of a packet
+come before its header. Writes belong to the packet that issued them,
 whatever their latency, and a vector op's writes belong to the scalar packet
 that forwarded it. Writes whose guard failed are not logged, and the DMA's
 writes are not logged. An MVC to PRED logs C 15 and a P line for every
 predicate. The model replays the interrupt entries of the testbench's log at
 the same packet boundaries, so handler packets are checked too.
+
+ITCM writes
+~~~~~~~~~~~
+
+The testbench loads the image, with the words of ``+itcm_old`` in place of
+the image's where a test asks for them, and every later DMA write into the
+ITCM puts the image's own bytes back. The commit monitor logs each such write
+at its OKAY response (a W line), and the op words of every committed packet
+from ``trc_commit_ops`` (an O line). The model starts from the loaded words,
+applies each write before the packet of its W line, and keeps every version
+of each 128-bit ITCM word.
+
+For each packet the model works out the words that the instruction set
+allows. A packet reached at the loop-buffer slot where it was recorded,
+while a live loop covers it, must run its recorded words. Any other packet
+may run, per 128-bit word, a version that was current at some point after
+the last redirect, which is the version after every write that responded
+before the redirect's packet committed, or a later one. For the vector line
+after an interrupt entry the point is where that interrupt was last enabled,
+until the next redirect. When the logged words are allowed, the model runs
+them, and otherwise it runs the words it expects and logs those, so the
+compare fails at that packet's O line. Packets that raise an exception carry
+no words on the trace and run the words the model expects. The model does not
+see halts, so it takes no redirect where a halt is left.
+
+The model counts loop-buffer slots in execution order as the instruction set
+describes, including the start slot of an inner loop inside a live outer
+body, passes that record nothing after a return into a live body or a move
+to LS, and the single pass of a count of 0.
+
+We time every back-edge of the tests around ITCM writes at zero cycles
+through the writes. ``random_mix`` times the back-edges whose end and start
+packets hold no memory, vector, SYNC or branch op, because those can hold
+EX1 for reasons of their own. A test can name the rule violations that the
+model must flag (``loop_ls_move`` names a move to LS 3 packets before the
+end), and any other flag fails it.
 
 Formal proofs
 -------------
@@ -455,11 +496,9 @@ at a time from a single process.
 The cover points sit in ``dv/coverage/tb_cover.sv``, which is bound into the
 testbench only for coverage runs. They read the ports, the trace signals and
 the request ports of the DTCM and the vector queue. Each committed packet is
-decoded from a copy of the ITCM that takes every write beat the DMA slave
-accepts, from the image load on, so a test that rewrites the ITCM is
-classified from the new words. The trace carries no packet words, so a line
-that the fetch buffer keeps across a rewrite is classified from the new words
-as well. The counts are read from the coverage data, because covergroup
+classified from the op words that the trace carries, so a copy that fetch or
+the loop buffer kept across an ITCM rewrite counts as the words that ran. The
+counts are read from the coverage data, because covergroup
 ``get_coverage()`` returns 0 under Verilator.
 
 .. list-table::

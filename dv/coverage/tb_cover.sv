@@ -1,4 +1,4 @@
-// Test plan cover points, sampled from the ports, the trace signals and the DMA writes to the ITCM.
+// Test plan cover points, sampled from the ports and the trace signals.
 module tb_cover
   import sy_pkg::*;
   import sy_axi_pkg::*;
@@ -18,7 +18,6 @@ module tb_cover
   input s_rsp_t       s_rsp_i
 );
 
-  localparam int unsigned BEAT_BYTES = S_DATA_W / 8;
   localparam int unsigned VBYTES = VLEN / 8;
   localparam int unsigned BANK_BYTES = DTCM_BANK_W / 8;
   localparam int unsigned OFF_W = $clog2(BANK_BYTES);
@@ -137,99 +136,6 @@ module tb_cover
     endcase
   endfunction
 
-  // ITCM AS WRITTEN BY THE DMA
-  // Packets are decoded from a copy of the ITCM that takes every write beat the
-  // DMA slave accepts, the image load included, so that tests that rewrite the
-  // ITCM are classified from the new words. A beat lands in the copy at the
-  // falling edge after its handshake, after the commits of that edge were
-  // sampled. A line that the fetch buffer keeps across a rewrite is still
-  // classified from the new words.
-  typedef struct {
-    logic [31:0]           addr;
-    logic [S_DATA_W-1:0]   data;
-    logic [S_DATA_W/8-1:0] strb;
-  } itcm_beat_t;
-
-  logic [S_DATA_W-1:0] itcm[ITCM_BYTES / BEAT_BYTES];
-  s_ax_t aw_open[$];
-  s_w_t w_open[$];
-  itcm_beat_t itcm_beats[$];
-  int unsigned w_beat;
-  logic image_checked;
-
-  initial begin
-    foreach (itcm[index]) itcm[index] = '0;
-    w_beat = 0;
-    image_checked = 1'b0;
-  end
-
-  function automatic logic [31:0] beat_address(input s_ax_t aw, input int unsigned beat);
-    logic [31:0] bytes;
-    logic [31:0] span;
-    logic [31:0] lower;
-    logic [31:0] next;
-    if (beat == 0 || aw.burst == BURST_FIXED) return aw.addr;
-    bytes = 32'd1 << aw.size;
-    next  = (aw.addr & ~(bytes - 1)) + bytes * beat;
-    if (aw.burst == BURST_WRAP) begin
-      span  = bytes * (32'(aw.len) + 1);
-      lower = aw.addr & ~(span - 1);
-      if (next >= lower + span) next -= span;
-    end
-    return next;
-  endfunction
-
-  // pair the W beats with their AW in order
-  always @(posedge clk_i) begin
-    if (!rst_ni) begin
-      aw_open.delete();
-      w_open.delete();
-      w_beat = 0;
-    end else begin
-      if (s_req_i.aw_valid && s_rsp_i.aw_ready) aw_open.push_back(s_req_i.aw);
-      if (s_req_i.w_valid && s_rsp_i.w_ready) w_open.push_back(s_req_i.w);
-      while (aw_open.size() != 0 && w_open.size() != 0) begin
-        itcm_beats.push_back('{addr: beat_address(aw_open[0], w_beat), data: w_open[0].data,
-                               strb: w_open[0].strb});
-        void'(w_open.pop_front());
-        if (w_beat == int'(aw_open[0].len)) begin
-          void'(aw_open.pop_front());
-          w_beat = 0;
-        end else begin
-          w_beat++;
-        end
-      end
-    end
-  end
-
-  always @(negedge clk_i) begin
-    while (itcm_beats.size() != 0) begin
-      itcm_beat_t beat;
-      beat = itcm_beats.pop_front();
-      for (int lane = 0; lane < BEAT_BYTES; lane++) begin
-        logic [31:0] offset;
-        offset = (beat.addr & ~(BEAT_BYTES - 1)) + lane - ITCM_DMA_BASE;
-        if (beat.strb[lane] && offset < ITCM_BYTES) begin
-          itcm[offset / BEAT_BYTES][8*(offset % BEAT_BYTES)+:8] = beat.data[8*lane+:8];
-        end
-      end
-    end
-  end
-
-  // The copy must hold the loaded words when the first packet commits.
-  always @(posedge clk_i) begin
-    if (rst_ni && !image_checked && tb_top.dut.trc_commit_valid) begin
-      image_checked = 1'b1;
-      foreach (itcm[index]) begin
-        if (itcm[index] !== tb_top.itcm_loaded[index]) begin
-          $error("cover points: ITCM copy word %0d is %h, loaded %h", index, itcm[index],
-                 tb_top.itcm_loaded[index]);
-          break;
-        end
-      end
-    end
-  end
-
   // SHADOW STATE
   // Registers and predicates follow the trace writes. A packet is sampled
   // before the writes of its own commit cycle are applied.
@@ -243,10 +149,11 @@ module tb_cover
   logic        last_sync;
   logic        vq_full_seen;
 
-  function automatic logic [31:0] op_at(input logic [31:0] addr);
-    logic [31:0] offset;
-    offset = addr % ITCM_BYTES;
-    return itcm[offset / BEAT_BYTES][32*((offset % BEAT_BYTES) / 4)+:32];
+  // Packets are classified from the op words that ran, which the trace
+  // carries, so a copy that fetch kept across an ITCM rewrite counts as what
+  // it was. Words past the last op are undefined, so the scan stops there.
+  function automatic logic [31:0] committed_op(input int slot);
+    return tb_top.dut.trc_commit_ops[slot];
   endfunction
 
   function automatic logic passes(input logic [31:0] op);
@@ -459,8 +366,8 @@ module tb_cover
     logic        found;
     logic        passing;
     ops.delete();
-    for (int slot = 0; slot <= ISSUE_W; slot++) begin
-      op = op_at(pc + 4 * slot);
+    for (int slot = 0; slot < ISSUE_W; slot++) begin
+      op = committed_op(slot);
       ops.push_back(op);
       if (!op[31]) break;
     end
@@ -626,9 +533,9 @@ module tb_cover
     end else begin
       sync_after_full <= 1'b0;
       if (tb_top.dut.trc_commit_valid) begin
-        for (int slot = 0; slot <= ISSUE_W; slot++) begin
+        for (int slot = 0; slot < ISSUE_W; slot++) begin
           logic [31:0] op;
-          op = op_at(tb_top.dut.trc_commit_pc + 4 * slot);
+          op = committed_op(slot);
           if (op[24:22] == 3'd2 && op[21:19] == 3'd5 && vq_full_seen) sync_after_full <= 1'b1;
           if (!op[31]) break;
         end
