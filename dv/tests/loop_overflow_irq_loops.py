@@ -80,11 +80,16 @@ def build(params):
     labels = prog.labels
     script = irq_script(*[(labels[label], 1, line, 0, 0, 0, 0) for label, line in raises])
 
+    # A raise counts only if its packet committed, which a packet after the
+    # overflow point of the revisit body may not.
     def sim_check(case_dir, result, params):
         problems = model_exception_problems(case_dir, result)
+        committed = {int(fields[2], 16) for fields in map(str.split, result.log)
+                     if fields[1] == '@'}
+        due = sum(labels[label] in committed for label, _ in raises)
         takes = len(log_events(case_dir, 'I'))
-        if takes != len(raises):
-            problems.append(f'{takes} interrupts taken, expected {len(raises)}')
+        if takes != due:
+            problems.append(f'{takes} interrupts taken, expected {due}')
         return problems
 
     return Case(prog, interrupts=True, sim_check=sim_check,
