@@ -4,7 +4,7 @@ from dv.tests.common import Case, align, emit, finish, itcm_rewrite_arg, line_by
 
 BODY = 39
 TRIGGERS = (2, 10, 18, 26)   # first-pass packets whose commit starts the write
-WRITTEN = (4, 30)            # body packet whose line is written: captured already, or not yet
+WRITTEN = (4, 30)            # body packet whose line is written: recorded already, or not yet
 
 
 def build(params):
