@@ -64,6 +64,7 @@ module sy_fetch
   logic [FB_LINES-1:0]              fb_data_valid_q;
   logic [FB_LINES-1:0]              fb_written_q;  // the DMA wrote the line after its fetch
   logic [FB_LINES-1:0]              fb_dead_q;  // and a redirect has landed since
+  logic [FB_LINES-1:0]              fb_dead;
   logic [FB_LINES-1:0][ LINE_W-1:0] fb_data_q;
   logic [   FB_AW-1:0]              fb_head_q;
   logic [     FB_AW:0]              fb_count_q;
@@ -98,7 +99,7 @@ module sy_fetch
       .rst_ni         (rst_ni),
       .fb_tag_i       (fb_tag_q),
       .fb_data_valid_i(fb_data_valid_q),
-      .fb_dead_i      (fb_dead_q),
+      .fb_dead_i      (fb_dead),
       .fb_data_i      (fb_data_q),
       .fb_head_i      (fb_head_q),
       .fb_count_i     (fb_count_q),
@@ -360,8 +361,12 @@ module sy_fetch
   // DMA WRITE MARKS
   // A DMA write marks every copy of its line, including one whose data is
   // still on its way. The copy serves on until a redirect lands in PA, so
-  // that the delay packets keep their lines, and is dead from then on. Only
-  // a later fetch into the entry clears both marks.
+  // that the delay packets keep their lines, and is dead from then on. PA
+  // reports the landing from a register, in the cycle in which the target
+  // is looked up, to keep its lookup off this port. Only a later fetch into
+  // the entry clears both marks.
+  assign fb_dead = fb_dead_q | (fb_written_q & {FB_LINES{landed}});
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fb_written_q <= '0;

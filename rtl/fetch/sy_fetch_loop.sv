@@ -66,66 +66,71 @@ module sy_fetch_loop
 );
 
   // STATE
-  logic        [SP_W-1:0]           slot_q;  // capture pointer
-  fetch_loop_t [     1:0]           loop_q;
-  fetch_loop_t [     1:0]           saved_q;
-  fetch_loop_t [     1:0]           middle_q;
-  logic        [     1:0][     1:0] pend_count_q;
-  logic        [     1:0]           hold_q;
-  logic                             move_wait;
-  logic                             start_moved;
-  logic                             end_moved;
-  logic                             restart_q;  // a start moved, the pass runs on to its end
-  logic                             restart_n_q;
-  logic        [XLEN-1:0]           restart_from_q;  // the start before the move
-  logic                             restart_end;
-  logic        [     1:0][XLEN-1:0] body_from;
-  logic        [     1:0]           restarting;
-  logic        [     1:0]           body_held;
-  logic                             ret;
-  logic        [     1:0]           ret_fresh;
+  logic [SP_W-1:0] slot_q;  // capture pointer
+  fetch_loop_t [1:0] loop_q;
+  fetch_loop_t [1:0] saved_q;
+  fetch_loop_t [1:0] middle_q;
+  logic [1:0][1:0] pend_count_q;
+  logic [1:0] hold_q;
+  logic move_wait;
+  logic start_moved;
+  logic end_moved;
+  logic restart_q;  // a start moved, the pass runs on to its end
+  logic restart_n_q;
+  logic [XLEN-1:0] restart_from_q;  // the start before the move
+  logic restart_end;
+  logic [1:0][XLEN-1:0] body_from;
+  logic [1:0] restarting;
+  logic suspend_q;  // a return landed in a body, nothing is recorded
+  logic suspend_n_q;  // in the body of this loop, the outermost live one
+  logic [1:0] suspended;
+  logic [1:0] body_held;
+  logic ret;
+  logic [1:0] ret_fresh;
 
   // LOOP WINDOWS
   // While a setup is provisional, the copies it may fall back to still see
   // their start packets, and their end packets wait for the outcome.
-  logic        [     1:0]           setup_pend;
-  logic        [     1:0]           live;
-  logic        [     1:0]           saved_live;
-  logic        [     1:0]           middle_live;
-  logic        [     1:0]           start_hit;
-  logic        [     1:0]           saved_start_hit;
-  logic        [     1:0]           middle_start_hit;
-  logic        [     1:0]           any_start;
-  logic        [     1:0]           end_hit;
-  logic        [     1:0]           old_end_hit;
-  logic        [     1:0]           in_body;
-  logic        [     1:0]           any_in_body;
-  logic        [     1:0][SP_W-1:0] base_slot;
-  logic        [SP_W-1:0]           cur_slot;
-  logic                             in_region;
-  logic                             slot_free;
+  logic [1:0] setup_pend;
+  logic [1:0] live;
+  logic [1:0] saved_live;
+  logic [1:0] middle_live;
+  logic [1:0] start_hit;
+  logic [1:0] saved_start_hit;
+  logic [1:0] middle_start_hit;
+  logic [1:0] any_start;
+  logic [1:0] end_hit;
+  logic [1:0] old_end_hit;
+  logic [1:0] in_body;
+  logic [1:0] any_in_body;
+  logic [1:0][SP_W-1:0] base_slot;
+  logic [SP_W-1:0] cur_slot;
+  logic in_region;
+  logic slot_free;
 
   always_comb begin
     for (int n = 0; n < 2; n++) begin
       restarting[n] = restart_q && restart_n_q == 1'(n);
+      suspended[n] = suspend_q && suspend_n_q == 1'(n);
       body_from[n] = restarting[n] ? restart_from_q : loop_q[n].start;
       setup_pend[n] = pend_count_q[n] != 2'd0;
       live[n] = loop_q[n].count != '0 || !loop_q[n].known;
       saved_live[n] = setup_pend[n] && (saved_q[n].count != '0 || !saved_q[n].known);
       middle_live[n] = pend_count_q[n] == 2'd2 && (middle_q[n].count != '0 || !middle_q[n].known);
-      start_hit[n] = live[n] && pc_i == loop_q[n].start && !restarting[n];
-      saved_start_hit[n] = saved_live[n] && pc_i == saved_q[n].start;
-      middle_start_hit[n] = middle_live[n] && pc_i == middle_q[n].start;
+      start_hit[n] = live[n] && pc_i == loop_q[n].start && !restarting[n] && !suspended[n];
+      saved_start_hit[n] = saved_live[n] && pc_i == saved_q[n].start && !suspended[n];
+      middle_start_hit[n] = middle_live[n] && pc_i == middle_q[n].start && !suspended[n];
       any_start[n] = start_hit[n] || saved_start_hit[n] || middle_start_hit[n];
       end_hit[n] = live[n] && pc_i == loop_q[n].last;
       old_end_hit[n]      = (saved_live[n] && pc_i == saved_q[n].last) ||
                             (middle_live[n] && pc_i == middle_q[n].last);
-      in_body[n] = live[n] && loop_q[n].started && pc_i >= body_from[n] && pc_i <= loop_q[n].last;
-      any_in_body[n]      = in_body[n] ||
-                            (saved_live[n] && saved_q[n].started && pc_i >= saved_q[n].start &&
-                             pc_i <= saved_q[n].last) ||
-                            (middle_live[n] && middle_q[n].started &&
-                             pc_i >= middle_q[n].start && pc_i <= middle_q[n].last);
+      in_body[n] = live[n] && loop_q[n].started && pc_i >= body_from[n] &&
+                   pc_i <= loop_q[n].last && !suspended[n];
+      any_in_body[n] = in_body[n] ||
+                       (saved_live[n] && saved_q[n].started && pc_i >= saved_q[n].start &&
+                        pc_i <= saved_q[n].last && !suspended[n]) ||
+                       (middle_live[n] && middle_q[n].started && pc_i >= middle_q[n].start &&
+                        pc_i <= middle_q[n].last && !suspended[n]);
     end
   end
 
@@ -227,6 +232,34 @@ module sy_fetch_loop
   always_comb begin
     for (int n = 0; n < 2; n++) begin
       ret_fresh[n] = commit_i.br_target <= loop_q[n].start;
+    end
+  end
+
+  // PASS AFTER A RETURN
+  // A return into a body leaves the rest of that pass unrecorded, so the
+  // outermost live loop neither reads nor captures until its next back-edge,
+  // which restarts capture at its start slot, or until a setup. F0 follows
+  // that back-edge. LOOP1 is the outer loop when its body holds that of LOOP0.
+  logic suspend;
+  logic outer;
+
+  assign outer = live[1] && (!live[0] || (loop_q[1].start <= loop_q[0].start &&
+                                          loop_q[0].last <= loop_q[1].last));
+  assign suspend = ret && ((live[0] && commit_i.br_target >= loop_q[0].start &&
+                            commit_i.br_target <= loop_q[0].last) ||
+                           (live[1] && commit_i.br_target >= loop_q[1].start &&
+                            commit_i.br_target <= loop_q[1].last));
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      suspend_q   <= 1'b0;
+      suspend_n_q <= 1'b0;
+    end else if (flush_i) begin
+      suspend_q <= 1'b0;
+    end else if (suspend) begin
+      suspend_q   <= 1'b1;
+      suspend_n_q <= outer;
+    end else if ((emit_i && ((suspend_n_q ? back1 : back0) || setup_i)) || !live[suspend_n_q]) begin
+      suspend_q <= 1'b0;
     end
   end
 
@@ -350,6 +383,7 @@ module sy_fetch_loop
       .move_n_i          (move_n_i),
       .commit_i          (commit_i),
       .ret_i             (ret),
+      .suspend_i         (suspend),
       .ret_fresh_i       (ret_fresh),
       .end_moved_i       (end_moved || start_moved),
       .inval_i           (restart_end),
@@ -464,6 +498,7 @@ module sy_fetch_loop
   `SY_COVER(restart_at_back_edge, restart_end && emit_i && back)
   `SY_COVER(end_move_steers, steer && end_moved)
   `SY_COVER(return_into_body, ret && (live[0] || live[1]))
+  `SY_COVER(suspended_back_edge, suspend_q && emit_i && back)
 `endif
 
 endmodule

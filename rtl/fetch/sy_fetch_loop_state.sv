@@ -32,6 +32,7 @@ module sy_fetch_loop_state
     input commit_t commit_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic ret_i,
+    input logic suspend_i,  // the return lands in a live body
     input logic [1:0] ret_fresh_i,
     input logic end_moved_i,
     input logic inval_i,
@@ -267,11 +268,14 @@ module sy_fetch_loop_state
     end
 
     // A return into a body records nothing until the next back-edge of the
-    // outermost live loop, as after a flush.
+    // outermost live loop, and that back-edge is left to F0.
     if (ret_i) begin
       for (int n = 0; n < 2; n++) begin
-        loop_d[n].fresh   = ret_fresh_i[n];
-        loop_d[n].started = 1'b0;
+        loop_d[n].fresh = ret_fresh_i[n];
+        if (suspend_i) begin
+          loop_d[n].started = 1'b0;
+          loop_d[n].body    = 1'b0;
+        end
       end
     end
 

@@ -28,7 +28,7 @@ module sy_fetch_pa
     output logic [LINE_AW-1:0] resteer_line_o,
     output logic target_fetch_o,  // taken branch, target to F0 now
     output logic [LINE_AW-1:0] target_line_o,
-    output logic landed_o,  // the next packet is a branch target
+    output logic landed_o,  // the packet in PA is a branch target, first cycle
     // hints for F0
     output logic [1:0] follow_ok_o,
     output logic [1:0] follow_ret_ok_o,
@@ -191,6 +191,8 @@ module sy_fetch_pa
       .rst_ni         (rst_ni),
       .inval_i        (inval),
       .flush_i        (redirect_i.valid),
+      .commit_i       (commit_i.valid),
+      .commit_seq_i   (commit_i.seq[FLIGHT_W-1:0]),
       .redirect_i     (landed || redirect_i.valid),
       .hold_i         (loop_hold),
       .loop_state_i   (loop_state_i),
@@ -199,8 +201,10 @@ module sy_fetch_pa
       .capture_ops_i  (src_ops),
       .capture_count_i(src_count),
       .capture_long_i (src_long),
+      .capture_seq_i  (seq_q[FLIGHT_W-1:0]),
       .pc_tag_i       (pc_q[2+:TAG_W]),
-      .lookup_i       (in_region || lb_tail),
+      .region_i       (in_region),
+      .trace_i        (lb_tail),
       .slot_i         (slot_reg),
       .slot_zero_i    (slot_zero),
       .hit_o          (lb_hit),
@@ -457,6 +461,7 @@ module sy_fetch_pa
   // The landing of a branch is the redirect that ends the copies the DMA
   // has written since their fetch, in both buffers.
   logic at_target_q;
+  logic landed_q;
   logic miss_first;
   logic miss_next;
   logic resteer_d;
@@ -468,10 +473,14 @@ module sy_fetch_pa
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       at_target_q <= 1'b0;
-    end else if (redirect_i.valid) begin
-      at_target_q <= 1'b0;
-    end else if (emit || landed) begin
-      at_target_q <= landed;
+      landed_q    <= 1'b0;
+    end else begin
+      landed_q <= landed;
+      if (redirect_i.valid) begin
+        at_target_q <= 1'b0;
+      end else if (emit || landed) begin
+        at_target_q <= landed;
+      end
     end
   end
 
@@ -489,7 +498,7 @@ module sy_fetch_pa
                           ((branch_commit && !commit_i.br_late && !target_in_body_q) || late_q);
   assign target_line_o = late_q ? br_target_i[LINE_SHIFT+:LINE_AW] :
                                   commit_i.br_target[LINE_SHIFT+:LINE_AW];
-  assign landed_o = landed;
+  assign landed_o = landed_q;
 
   // SEQUENCE, PC AND BRANCH STATE
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -27,6 +27,7 @@ package sy_pkg;
   localparam int unsigned N_VLS = 2;
   localparam int unsigned LOOP_SLOTS = 32;
   localparam int unsigned LOOP_SLOT_W = 5;
+  localparam int unsigned FLIGHT_W = 3;  // low tag bits that tell apart the packets after PA
   localparam int unsigned DMA_DATA_W = 128;
   localparam int unsigned DMA_STRB_W = DMA_DATA_W / 8;
 
