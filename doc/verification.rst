@@ -59,6 +59,8 @@ lower case and fixed width.
      - Meaning
    * - ``n W addr bytes``
      - DMA write to ``bytes`` ITCM bytes from ``addr``, whose response came in the commit cycle of packet ``n - 1`` or later and before packet ``n`` committed
+   * - ``n H halt``, ``n H run``, ``n H step``
+     - ``halted_o`` rose before packet ``n``, or ``run_i`` or ``step_i`` was first sampled high after that halt
    * - ``n I id retpc``
      - interrupt taken before packet ``n`` (id 0 to 15, or 16 for the NMI)
    * - ``n X cause pc``
@@ -83,10 +85,11 @@ lower case and fixed width.
      - one DTCM byte written by the core
 
 Inside a packet the header comes first, then the O line, then R, P, C, V, L
-and A lines by index, then M lines by address. The W and I lines of a packet
-come before its header. Writes belong to the packet that issued them,
-whatever their latency, and a vector op's writes belong to the scalar packet
-that forwarded it. Writes whose guard failed are not logged, and the DMA's
+and A lines by index, then M lines by address. The W and H lines of a packet
+come before its I lines and its header, in the order they happened, and a
+write whose response came at the edge where a halt ended comes first. Writes
+belong to the packet that issued them, whatever their latency, and a vector
+op's writes belong to the scalar packet that forwarded it. Writes whose guard failed are not logged, and the DMA's
 writes are not logged. An MVC to PRED logs C 15 and a P line for every
 predicate. The model replays the interrupt entries of the testbench's log at
 the same packet boundaries, so handler packets are checked too.
@@ -112,8 +115,9 @@ after an interrupt entry the point is where that interrupt was last enabled,
 until the next redirect. When the logged words are allowed, the model runs
 them, and otherwise it runs the words it expects and logs those, so the
 compare fails at that packet's O line. Packets that raise an exception carry
-no words on the trace and run the words the model expects. The model does not
-see halts, so it takes no redirect where a halt is left.
+no words on the trace and run the words the model expects. The model takes
+the end of a halt (an H line with ``run`` or ``step``) as a redirect after
+every write logged before it.
 
 The model counts loop-buffer slots in execution order as the instruction set
 describes, including the start slot of an inner loop inside a live outer

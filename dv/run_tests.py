@@ -197,8 +197,8 @@ def loaded_itcm(image, plusargs):
 
 
 def itcm_trace(log_path, image):
-    """The ITCM writes and the op words of the testbench's log. A write puts
-    the image's own bytes back, so its data comes from the image."""
+    """The ITCM writes, the halts and the op words of the testbench's log. A
+    write puts the image's own bytes back, so its data comes from the image."""
     trace = sy_model.ItcmTrace()
     if log_path.is_file():
         for line in log_path.read_text().splitlines():
@@ -207,8 +207,10 @@ def itcm_trace(log_path, image):
                 trace.ops[int(fields[0])] = tuple(int(word, 16) for word in fields[2:])
             elif len(fields) == 4 and fields[1] == 'W':
                 address, size = int(fields[2], 16), int(fields[3])
-                trace.writes.setdefault(int(fields[0]), []).append(
-                    (address, image[address:address + size]))
+                trace.events.setdefault(int(fields[0]), []).append(
+                    ('W', address, image[address:address + size]))
+            elif len(fields) == 3 and fields[1] == 'H' and fields[2] in ('halt', 'run', 'step'):
+                trace.events.setdefault(int(fields[0]), []).append(('H', fields[2]))
     return trace
 
 

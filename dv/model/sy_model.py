@@ -112,7 +112,7 @@ class Branch:
     target: int
     left: int                  # delay packets still to execute
     rearm: tuple = None        # (target, delay) re-armed by RETE on landing
-    at: int = -1               # index of the packet that took it
+    serial: int = 0            # ITCM writes that responded before it committed
     returns: bool = False
 
 
@@ -137,8 +137,9 @@ class PacketLog:
 
 @dataclass
 class ItcmTrace:
-    """What the testbench saw of the ITCM: DMA writes and the op words that ran."""
-    writes: dict = field(default_factory=dict)   # packet count at the response -> [(addr, data)]
+    """What the testbench saw of the ITCM and the halts: DMA writes, halts and
+    their ends in log order, and the op words that ran."""
+    events: dict = field(default_factory=dict)   # packet count -> [('W', addr, data) or ('H', what)]
     ops: dict = field(default_factory=dict)      # packet index -> op words
 
 
@@ -179,7 +180,9 @@ class Model:
     def reset(self, itcm, dtcm, boot):
         self.itcm = bytearray(bytes(itcm).ljust(self.itcm_bytes, b'\0')[:self.itcm_bytes])
         self.line_bytes = 4 * self.issue_w
-        self.versions = {}          # written ITCM word -> [(packet count, bytes)]
+        self.versions = {}          # written ITCM word -> [(write serial, bytes)]
+        self.write_serial = 0       # ITCM writes applied so far
+        self.index_serial = 0       # the same before the writes logged at this packet
         self.dtcm = np.zeros(self.dtcm_bytes, dtype=np.uint8)
         dtcm = bytes(dtcm)[:self.dtcm_bytes]
         self.dtcm[:len(dtcm)] = np.frombuffer(dtcm, dtype=np.uint8)
@@ -214,11 +217,11 @@ class Model:
         self.back_edge_to = None
         self.unrecorded = False     # pass after a return or a move to LS
         self.single_pass = [False, False]   # set up with count 0 and not yet at its end
-        self.redirect_mark = -1     # writes up to this packet count precede the last redirect
+        self.redirect_mark = 0      # writes up to this serial precede the last redirect
         self.entry_allow = None     # (vector line, mark) until the first redirect after entry
         self.enabled = [False] * 17
         self.enabled_at = [None] * 17
-        self._track_enables(-1)
+        self._track_enables(0)
         self.loop_setup_at = [None, None]
         self.loop_mvc_at = [None, None]
         self.loop_ls_at = [None, None]
@@ -248,9 +251,13 @@ class Model:
 
         reason = 'max packets'
         while self.index < max_packets:
+            self.index_serial = self.write_serial
             if trace is not None:
-                for address, data in trace.writes.get(self.index, ()):
-                    self._itcm_write(address, data)
+                for event in trace.events.get(self.index, ()):
+                    if event[0] == 'W':
+                        self._itcm_write(*event[1:])
+                    else:
+                        self._halt_event(event[1])
             for ident in interrupts.get(self.index, ()):
                 self._interrupt(ident)
             committed = self._step()
@@ -411,10 +418,10 @@ class Model:
         self._land_scalar()
         # The vector line may have been read at prioritization, any time
         # after the line was enabled.
-        self.redirect_mark = self.index - 1
+        self.redirect_mark = max(self.redirect_mark, self.index_serial)
         self.back_edge_to = None
         entry = NMI_ENTRY if ident == NMI_ID else ident + 1
-        mark = self.enabled_at[ident] if self.enabled_at[ident] is not None else -1
+        mark = self.enabled_at[ident] if self.enabled_at[ident] is not None else 0
         self.entry_allow = (self._vector_address(entry) // self.line_bytes, mark)
         if ident == NMI_ID:
             self.cr[NRP] = pc
@@ -425,7 +432,7 @@ class Model:
             csr = (csr & ~PGIE) | (PGIE if csr & GIE else 0)
             self.pc = self._vector_address(ident + 1)
         self.cr[CSR] = csr & ~GIE
-        self._track_enables(self.index - 1)
+        self._track_enables(self.index_serial)
 
     def _exception(self, cause, pc, address=0):
         csr = self.cr[CSR]
@@ -436,7 +443,7 @@ class Model:
             self.halted = True
             return
         self.log.append(f'{self.index} X {cause} {pc:08x}')
-        self.redirect_mark = self.index
+        self.redirect_mark = self.write_serial
         self.index += 1
         self._land_scalar()
 
@@ -453,8 +460,19 @@ class Model:
         self.shadow_left = 0
         csr = (csr & ~EPGIE) | (EPGIE if csr & GIE else 0) | EXC_ACTIVE
         self.cr[CSR] = csr & ~GIE
-        self._track_enables(self.index - 1)
+        self._track_enables(self.write_serial)
         self.pc = self._vector_address(EXC_ENTRY)
+
+    # HALTS
+    # Leaving a halt is a redirect after every ITCM write logged before it.
+    def _halt_event(self, what):
+        self.log.append(f'{self.index} H {what}')
+        if what == 'halt':
+            if self.shadow_left:
+                self._flag('halt logged before a delay packet')
+        else:
+            self.redirect_mark = self.write_serial
+            self.entry_allow = None
 
     # PACKET
     def _step(self):
@@ -477,7 +495,7 @@ class Model:
         for message in dict.fromkeys(self.packet_flags):
             self._flag(message)
         self._write_log(pc)
-        self._track_enables(self.index)
+        self._track_enables(self.write_serial)
         self.index += 1
         self.scalar_count += 1
         return pc
@@ -715,16 +733,16 @@ class Model:
 
     # ITCM WRITES AND THE WORDS THAT RUN
     def _itcm_write(self, address, data):
-        count = self.index
         if self.trace is not None:
-            self.log.append(f'{count} W {address:08x} {len(data)}')
+            self.log.append(f'{self.index} W {address:08x} {len(data)}')
         words = range(address // ITCM_WORD, (address + len(data) + ITCM_WORD - 1) // ITCM_WORD)
         for word in words:
-            self.versions.setdefault(word, [(-1, self._itcm_word(word))])
+            self.versions.setdefault(word, [(0, self._itcm_word(word))])
         for offset, byte in enumerate(data):
             self.itcm[(address + offset) % self.itcm_bytes] = byte
+        self.write_serial += 1
         for word in words:
-            self.versions[word].append((count, self._itcm_word(word)))
+            self.versions[word].append((self.write_serial, self._itcm_word(word)))
 
     def _itcm_word(self, word):
         start = word * ITCM_WORD % self.itcm_bytes
@@ -742,8 +760,8 @@ class Model:
             mark = self.redirect_mark
             if self.entry_allow and self.entry_allow[0] == word * ITCM_WORD // self.line_bytes:
                 mark = min(mark, self.entry_allow[1])
-            history = self.versions.get(word, [(-1, self._itcm_word(word))])
-            first = max(i for i, (count, _) in enumerate(history) if count <= mark)
+            history = self.versions.get(word, [(0, self._itcm_word(word))])
+            first = max(i for i, (serial, _) in enumerate(history) if serial <= mark)
             if not any(all(int.from_bytes(copy[offset:offset + 4], 'little') == op
                            for offset, op in ops)
                        for _, copy in history[first:]):
@@ -766,7 +784,7 @@ class Model:
             return ran
         return expected
 
-    def _track_enables(self, index):
+    def _track_enables(self, serial):
         csr, ier = self.cr[CSR], self.cr[IER]
         for ident in range(17):
             if ident == NMI_ID:
@@ -774,7 +792,7 @@ class Model:
             else:
                 on = bool(csr & GIE) and bool(ier >> ident & 1)
             if on and not self.enabled[ident]:
-                self.enabled_at[ident] = index
+                self.enabled_at[ident] = serial
             self.enabled[ident] = on
 
     # COMMIT
@@ -968,14 +986,14 @@ class Model:
             self.branch.left -= 1
             if self.branch.left == 0:
                 next_pc = self.branch.target
-                rearm, taken_at = self.branch.rearm, self.branch.at
-                self.redirect_mark = taken_at
+                rearm, serial = self.branch.rearm, self.branch.serial
+                self.redirect_mark = max(self.redirect_mark, serial)
                 self.entry_allow = None
                 if self.branch.returns and self._covered(next_pc):
                     self.unrecorded = True
                 self.branch = None
                 if rearm:
-                    self.branch = Branch(self._wrap(rearm[0]), rearm[1], at=taken_at)
+                    self.branch = Branch(self._wrap(rearm[0]), rearm[1], serial=serial)
                     self.shadow_left = rearm[1] + 1
 
         if self.shadow_left:
@@ -983,7 +1001,7 @@ class Model:
         if any(op.name in BRANCH_OPS for op in ops):
             self.shadow_left = BRANCH_DELAY
         if branch_target is not None:
-            self.branch = Branch(branch_target, BRANCH_DELAY, at=self.index,
+            self.branch = Branch(branch_target, BRANCH_DELAY, serial=self.write_serial,
                                  returns=bool(returns))
             if returns:
                 self._return(returns)

@@ -65,6 +65,8 @@ module tb_commit_monitor
   logic stopped;
   logic running;  // a packet has committed or faulted since reset
   s_ax_t itcm_writes[$];  // ITCM write bursts waiting for their response, oldest first
+  logic halt_logged;      // a halt is logged and not yet left
+  logic halt_left;        // left, and halted_o not yet low nor a packet taken since
   logic kernel_open;
   logic kernel_closed;
   longint kernel_cycles;
@@ -88,6 +90,8 @@ module tb_commit_monitor
     stopped       = 1'b0;
     running       = 1'b0;
     itcm_writes.delete();
+    halt_logged   = 1'b0;
+    halt_left     = 1'b0;
     kernel_open   = 1'b0;
     kernel_closed = 1'b0;
     kernel_cycles = 0;
@@ -170,6 +174,7 @@ module tb_commit_monitor
       // latency-1 writes show in their packet's commit cycle.
       collect_writes();
       collect_itcm_writes();
+      collect_halts(dut.trc_commit_valid || dut.trc_exc_valid || dut.trc_irq_valid);
     end
   end
 
@@ -218,6 +223,25 @@ module tb_commit_monitor
         add_line(packets, RANK_ITCM, 0, $sformatf("%0d W %08h %0d", packets,
                                                   first - ITCM_DMA_BASE, last - first));
       end
+    end
+  endfunction
+
+  // HALTS
+  // A halt is logged when halted_o rises and its end when run_i or step_i is
+  // first sampled high after it, both as the packet count at that edge and
+  // after the ITCM writes of the same edge, which therefore count as earlier.
+  // Until halted_o falls or a packet moves, a high halted_o is still the
+  // halt that was left.
+  function automatic void collect_halts(input logic moved);
+    if (halt_left && (!dut.halted_o || moved)) halt_left = 1'b0;
+    if (!running || stopped) return;
+    if (halt_logged && (dut.run_i || dut.step_i)) begin
+      add_line(packets, RANK_ITCM, 0, $sformatf("%0d H %s", packets, dut.run_i ? "run" : "step"));
+      halt_logged = 1'b0;
+      halt_left   = 1'b1;
+    end else if (!halt_logged && !halt_left && dut.halted_o) begin
+      add_line(packets, RANK_ITCM, 0, $sformatf("%0d H halt", packets));
+      halt_logged = 1'b1;
     end
   endfunction
 
