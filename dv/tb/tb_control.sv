@@ -51,6 +51,8 @@ module tb_control
     logic [31:0] pc;
     int          count;
     int          steps;
+    logic [31:0] addr;   // ITCM bytes rewritten while halted, none for 0 bytes
+    int          bytes;
     int          seen;
     logic        done;
   } halt_t;
@@ -185,8 +187,11 @@ module tb_control
 
   function automatic halt_t parse_halt(input string text);
     halt_t entry;
-    entry = '{default: 0};
-    if ($sscanf(text, "%h:%d:%d", entry.pc, entry.count, entry.steps) != 3) begin
+    int fields;
+    entry  = '{default: 0};
+    fields = $sscanf(text, "%h:%d:%d:%h:%h", entry.pc, entry.count, entry.steps, entry.addr,
+                     entry.bytes);
+    if (fields != 3 && fields != 5) begin
       fail($sformatf("bad +halt_at entry %s", text));
     end
     return entry;
@@ -254,7 +259,7 @@ module tb_control
       foreach (pieces[index]) raises.push_back(parse_raise(pieces[index]));
     end
 
-    // pc:count:steps
+    // pc:count:steps[:addr:bytes]
     if ($value$plusargs("halt_at=%s", text)) begin
       void'(split(text, pieces));
       foreach (pieces[index]) halts.push_back(parse_halt(pieces[index]));
@@ -674,6 +679,17 @@ module tb_control
     wait_halted("after run_i fell");
     $display("tb control: halted at cycle %0d", cycle);
     repeat (8) @(posedge clk_i);
+
+    // patch through the rewrite queue, which no other DMA job shares
+    if (halts[which].bytes != 0) begin
+      start_rewrite(halts[which].addr, halts[which].bytes);
+      limit = cycle + 1000;
+      while (rewrite_jobs.size() != 0 && cycle < limit) @(posedge clk_i);
+      if (rewrite_jobs.size() != 0) fail("ITCM rewrite while halted did not end in 1000 cycles");
+      if (!halted_i) fail("halted_o fell during the ITCM rewrite");
+      repeat (4) @(posedge clk_i);
+    end
+
     for (int index = 0; index < steps; index++) begin
       step_commits = 0;
       stepping     = 1'b1;
