@@ -110,9 +110,11 @@ allows. A packet reached at the loop-buffer slot where it was recorded,
 while a live loop covers it, must run its recorded words. Any other packet
 may run, per 128-bit word, a version that was current at some point after
 the last redirect, which is the version after every write that responded
-before the redirect's packet committed, or a later one. For the vector line
-after an interrupt entry the point is where that interrupt was last enabled,
-until the next redirect. When the logged words are allowed, the model runs
+before the redirect's packet committed, or a later one. A later one includes
+the words of a write whose W line comes up to 64 packets after the packet,
+because the data of a burst reaches the ITCM before its response. For the
+vector line after an interrupt entry the point is where that interrupt was
+last enabled, until the next redirect. When the logged words are allowed, the model runs
 them, and otherwise it runs the words it expects and logs those, so the
 compare fails at that packet's O line. Packets that raise an exception carry
 no words on the trace and run the words the model expects. The model takes

@@ -35,6 +35,7 @@ LOOP_BUFFER = 32
 LOOP_RULE_DISTANCE = 3
 LS_MOVE_DISTANCE = 4
 ITCM_WORD = 16         # bytes that a DMA write leaves old or new together
+WRITE_LEAD = 64        # packets by which the data of a DMA write can precede its response
 
 LOOP_REGS = ((LC0, LS0, LE0), (LC1, LS1, LE1))
 BRANCH_OPS = ('b', 'br')
@@ -762,11 +763,29 @@ class Model:
                 mark = min(mark, self.entry_allow[1])
             history = self.versions.get(word, [(0, self._itcm_word(word))])
             first = max(i for i, (serial, _) in enumerate(history) if serial <= mark)
+            copies = [copy for _, copy in history[first:]] + self._coming_versions(word)
             if not any(all(int.from_bytes(copy[offset:offset + 4], 'little') == op
                            for offset, op in ops)
-                       for _, copy in history[first:]):
+                       for copy in copies):
                 return False
         return True
+
+    def _coming_versions(self, word):
+        """Versions of an ITCM word that the writes logged in the next WRITE_LEAD
+        packets leave. Their data reaches the ITCM before their response."""
+        versions = []
+        copy = bytearray(self._itcm_word(word))
+        base = word * ITCM_WORD
+        for index in range(self.index + 1, self.index + WRITE_LEAD + 1):
+            for event in self.trace.events.get(index, ()):
+                if event[0] != 'W':
+                    continue
+                address, data = event[1], event[2]
+                low, high = max(address, base), min(address + len(data), base + ITCM_WORD)
+                if low < high:
+                    copy[low - base:high - base] = data[low - address:high - address]
+                    versions.append(bytes(copy))
+        return versions
 
     def _words_for(self, pc, slot):
         """The words the packet runs: the loop-buffer copy of its slot, or the ITCM
