@@ -94,7 +94,7 @@ def build(params):
 
     def sim_check(case_dir, result, params):
         events = trace(case_dir)
-        problems, measured = exit_problems(events, labels, exits, [])
+        problems, measured = exit_problems(events, labels, exits)
         pairs = {(labels[end], labels[start]) for end, start in edges}
         found, seen = backedge_problems(events, pairs)
         problems += found

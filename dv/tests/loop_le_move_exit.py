@@ -84,7 +84,7 @@ def build(params):
 
     def sim_check(case_dir, result, params):
         events = trace(case_dir)
-        problems, measured = exit_problems(events, labels, exits, [])
+        problems, measured = exit_problems(events, labels, exits)
         missing = [name for _, name in exits if name not in measured]
         if missing:
             problems.append(f'exits not measured: {" ".join(missing)}')

@@ -59,7 +59,7 @@ def build(params):
     labels = prog.labels
 
     def sim_check(case_dir, result, params):
-        problems, measured = exit_problems(trace(case_dir), labels, exits, [])
+        problems, measured = exit_problems(trace(case_dir), labels, exits)
         missing = [name for _, name in exits if name not in measured]
         if missing:
             problems.append(f'exits not measured: {" ".join(missing)}')
