@@ -154,6 +154,11 @@ module sy_fetch
   logic               steer_q;  // a moved loop boundary waits for F0
   logic [LINE_AW-1:0] steer_line_q;
   logic               steer_now;
+  logic               refill_want;  // a dead copy in the stream can be read again in place
+  logic [  FB_AW-1:0] refill_entry;
+  logic               refill_pair;  // and the entry after it holds the next line
+  logic               refill_now;
+  logic               refill_take;
 
   assign target_now = target_fetch && !redirect_i.valid;
   assign flush      = redirect_i.valid || (resteer && !target_fetch);
@@ -182,6 +187,7 @@ module sy_fetch
     early_line      = fetch_line_q;
     early_to_buffer = 1'b0;
     steer_now       = 1'b0;
+    refill_now      = 1'b0;
     if ((vec_new || vec_pend_q) && !redirect_i.valid) begin
       early_req  = 1'b1;
       early_line = vec_new ? vec_addr_i[LINE_SHIFT+:LINE_AW] : vec_addr_q[LINE_SHIFT+:LINE_AW];
@@ -194,6 +200,10 @@ module sy_fetch
       early_line      = steer_line_q;
       early_to_buffer = 1'b1;
       steer_now       = 1'b1;
+    end else if (refill_want && run_q && !redirect_i.valid) begin
+      early_req  = 1'b1;
+      early_line = fb_tag_q[refill_entry];
+      refill_now = 1'b1;
     end else if (run_q && !redirect_i.valid && seq_room) begin
       early_req       = 1'b1;
       early_to_buffer = 1'b1;
@@ -217,6 +227,7 @@ module sy_fetch
   assign fetch_req       = target_now || early_req;
   assign fetch_line      = target_now ? target_line : early_line;
   assign fetch_to_buffer = target_now || early_to_buffer;
+  assign refill_take     = refill_now && !target_now;
 
   // ITCM
   logic [LINE_W-1:0] first_line;
@@ -341,6 +352,7 @@ module sy_fetch
   logic [   FB_AW-1:0] tail;
   logic                f1_buffer_q;
   logic [   FB_AW-1:0] f1_entry_q;
+  logic                f1_pair_q;  // the second line has an entry as well
   logic [FB_LINES-1:0] f1_write;
 
   assign head_d = fb_head_q + pop[FB_AW-1:0];
@@ -357,6 +369,23 @@ module sy_fetch
   end
 
   assign tail = head_d + count_base[FB_AW-1:0];
+
+  // IN-PLACE REFILL
+  // A copy that died at a redirect is read again into its own entry, with
+  // the entry after it when that holds the next line, so that a loop exit
+  // that waits behind the loop buffer finds its lines current.
+  always_comb begin
+    refill_want  = 1'b0;
+    refill_entry = '0;
+    for (int e = int'(FB_LINES) - 1; e >= 0; e--) begin
+      if (fb_dead_q[e] && (FB_AW + 1)'(FB_AW'(e) - fb_head_q) < fb_count_q) begin
+        refill_want  = 1'b1;
+        refill_entry = FB_AW'(e);
+      end
+    end
+    refill_pair = fb_tag_q[refill_entry+FB_AW'(1)] == fb_tag_q[refill_entry] + LINE_AW'(1) &&
+                  (FB_AW + 1)'(refill_entry + FB_AW'(1) - fb_head_q) < fb_count_q;
+  end
 
   // DMA WRITE MARKS
   // A DMA write marks every copy of its line, including one whose data is
@@ -384,6 +413,14 @@ module sy_fetch
         fb_dead_q[tail]              <= 1'b0;
         fb_dead_q[tail+FB_AW'(1)]    <= 1'b0;
       end
+      if (fetch_gnt && refill_take) begin
+        fb_written_q[refill_entry] <= 1'b0;
+        fb_dead_q[refill_entry]    <= 1'b0;
+        if (refill_pair) begin
+          fb_written_q[refill_entry+FB_AW'(1)] <= 1'b0;
+          fb_dead_q[refill_entry+FB_AW'(1)]    <= 1'b0;
+        end
+      end
     end
   end
 
@@ -394,7 +431,7 @@ module sy_fetch
       logic [FB_AW-1:0] rel;
       rel = FB_AW'(e) - head_d;
       f1_write[e] = f1_buffer_q && (FB_AW + 1)'(rel) < count_base &&
-                    (FB_AW'(e) == f1_entry_q || FB_AW'(e) == f1_entry_q + FB_AW'(1));
+                    (FB_AW'(e) == f1_entry_q || (f1_pair_q && FB_AW'(e) == f1_entry_q + FB_AW'(1)));
     end
   end
 
@@ -406,17 +443,27 @@ module sy_fetch
       fb_data_valid_q <= '0;
       f1_buffer_q     <= 1'b0;
       f1_entry_q      <= '0;
+      f1_pair_q       <= 1'b0;
     end else begin
       fb_head_q   <= head_d;
       fb_count_q  <= count_base + ((fetch_gnt && fetch_to_buffer) ? (FB_AW + 1)'(2) : '0);
-      f1_buffer_q <= fetch_gnt && fetch_to_buffer;
+      f1_buffer_q <= fetch_gnt && (fetch_to_buffer || refill_take);
       for (int unsigned e = 0; e < FB_LINES; e++) begin
         if (f1_write[e]) begin
           fb_data_valid_q[e] <= 1'b1;
         end
       end
+      if (fetch_gnt && refill_take) begin
+        f1_entry_q                    <= refill_entry;
+        f1_pair_q                     <= refill_pair;
+        fb_data_valid_q[refill_entry] <= 1'b0;
+        if (refill_pair) begin
+          fb_data_valid_q[refill_entry+FB_AW'(1)] <= 1'b0;
+        end
+      end
       if (fetch_gnt && fetch_to_buffer) begin
         f1_entry_q                      <= tail;
+        f1_pair_q                       <= 1'b1;
         fb_tag_q[tail]                  <= fetch_line;
         fb_tag_q[tail+FB_AW'(1)]        <= fetch_line + LINE_AW'(1);
         fb_data_valid_q[tail]           <= 1'b0;
@@ -469,7 +516,7 @@ module sy_fetch
   assign vec_new = vec_req_i &&
                    (vec_addr_i[LINE_SHIFT+:LINE_AW] != vec_addr_q[LINE_SHIFT+:LINE_AW] ||
                     (!vec_pend_q && !f1_vec_q && !vec_have_q));
-  assign vec_issue = fetch_gnt && !fetch_to_buffer;
+  assign vec_issue = fetch_gnt && !fetch_to_buffer && !refill_take;
   assign vec_arrive = f1_vec_q && f1_vec_line_q == vec_addr_q[LINE_SHIFT+:LINE_AW] && !vec_new;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -576,6 +623,9 @@ module sy_fetch
   `SY_ASSERT(vec_grant_bound, vec_lost ##1 vec_lost ##1 vec_lost |=> !vec_lost)
   `SY_ASSERT_NEVER(idle_with_packet, idle_o && pkt_o.valid)
   `SY_ASSERT_NEVER(mark_with_fetch, dma_write && fetch_gnt)
+  `SY_ASSERT_NEVER(refill_with_allocation, refill_take && fetch_to_buffer)
+  `SY_COVER(dead_copy_refilled, fetch_gnt && refill_take)
+  `SY_COVER(moved_boundary_fetched, fetch_gnt && steer_now && !target_now)
 `endif
 
 endmodule

@@ -43,7 +43,7 @@ module sy_fetch_loop
     output logic in_region_o,
     output logic tail_o,  // read the buffer past a loop exit, nothing captured
     output logic slot_free_o,
-    output logic inval_o,
+
     output logic restart_o,  // a moved start waits for the back-edge, nothing is captured
     output logic hold_o,  // a setup or loop-register move is in flight
     // F0
@@ -235,27 +235,35 @@ module sy_fetch_loop
     end
   end
 
-  // PASS AFTER A RETURN
-  // A return into a body leaves the rest of that pass unrecorded, so the
-  // outermost live loop neither reads nor captures until its next back-edge,
-  // which restarts capture at its start slot, or until a setup. F0 follows
-  // that back-edge. LOOP1 is the outer loop when its body holds that of LOOP0.
-  logic suspend;
-  logic outer;
+  // UNRECORDED PASS
+  // A return into a body, and a move to LS once the pass it came in has
+  // ended, leave the pass unrecorded. The outermost live loop neither reads
+  // nor captures until its next back-edge, which restarts capture at its
+  // start slot, or until a setup. F0 follows that back-edge. LOOP1 is the
+  // outer loop when its body holds that of LOOP0.
+  logic       suspend;
+  logic       outer;
+  logic [1:0] lands_in;  // the return target lies in the body of live loop n
+  logic [1:0] unfollowed;  // the loop whose start that return leaves uncaptured
 
   assign outer = live[1] && (!live[0] || (loop_q[1].start <= loop_q[0].start &&
                                           loop_q[0].last <= loop_q[1].last));
-  assign suspend = ret && ((live[0] && commit_i.br_target >= loop_q[0].start &&
-                            commit_i.br_target <= loop_q[0].last) ||
-                           (live[1] && commit_i.br_target >= loop_q[1].start &&
-                            commit_i.br_target <= loop_q[1].last));
+  always_comb begin
+    for (int n = 0; n < 2; n++) begin
+      lands_in[n] = live[n] && commit_i.br_target >= loop_q[n].start &&
+                    commit_i.br_target <= loop_q[n].last;
+    end
+  end
+
+  assign suspend    = ret && |lands_in;
+  assign unfollowed = {|lands_in && outer, |lands_in && !outer};
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       suspend_q   <= 1'b0;
       suspend_n_q <= 1'b0;
     end else if (flush_i) begin
       suspend_q <= 1'b0;
-    end else if (suspend) begin
+    end else if (suspend || (restart_end && !(emit_i && ((outer ? back1 : back0) || setup_i)))) begin
       suspend_q   <= 1'b1;
       suspend_n_q <= outer;
     end else if ((emit_i && ((suspend_n_q ? back1 : back0) || setup_i)) || !live[suspend_n_q]) begin
@@ -288,7 +296,7 @@ module sy_fetch_loop
         last = loop_q[n].last[LINE_SHIFT+LINE_AW-1:2];
         start = loop_q[n].start[LINE_SHIFT+:LINE_AW];
         follow_ok_o[n] = base && !loop_q[n].fresh;
-        follow_ret_ok_o[n] = base && !ret_fresh[n];
+        follow_ret_ok_o[n] = base && (!ret_fresh[n] || unfollowed[n]);
       end
       follow_end_o[n]   = last[LINE_SHIFT+:LINE_AW] - LINE_AW'(last[LINE_SHIFT-1:2] == '0);
       follow_start_o[n] = start;
@@ -383,10 +391,10 @@ module sy_fetch_loop
       .move_n_i          (move_n_i),
       .commit_i          (commit_i),
       .ret_i             (ret),
-      .suspend_i         (suspend),
+      .suspend_i         (unfollowed & {2{suspend}}),
       .ret_fresh_i       (ret_fresh),
       .end_moved_i       (end_moved || start_moved),
-      .inval_i           (restart_end),
+      .restart_i         (restart_end),
       .flush_i           (flush_i),
       .flush_vec_i       (flush_vec_i),
       .loop_state_i      (loop_state_i),
@@ -417,14 +425,14 @@ module sy_fetch_loop
   end
 
   // MOVED LOOP BOUNDARIES
-  // A move that changes a start address drops the loop buffer, because the
-  // slot of the new start packet is not known, and F0 fetches the new start
-  // a cycle after the commit. The rest of the pass still runs from the
-  // buffer against the old start, without capture, and the drop waits for
-  // its end packet or for the pass to leave the body. A new end keeps the
-  // buffer, and capture runs on past the old end packet if the body grows.
-  // An end before the fetch stream mark sends F0 to the lines of the new
-  // exit, because the slots after the new end may hold other packets.
+  // After a move to LS commits, the rest of the pass still runs from the
+  // loop buffer against the old start, without capture, and F0 fetches the
+  // new start a cycle after the commit. The next pass is then recorded from
+  // the slot of the new start, and a slot that holds another packet is
+  // fetched again. A new end keeps the buffer, and capture runs on past the
+  // old end packet if the body grows. An end before the fetch stream mark
+  // sends F0 to the lines of the new exit, because the slots after the new
+  // end may hold other packets.
   logic steer;
   logic moved_loop;
   logic [XLEN-1:0] moved_from;
@@ -448,9 +456,9 @@ module sy_fetch_loop
     steer       = 1'b0;
     if (commit_i.valid && commit_i.creg_we && commit_i.creg >= CR_LC0 &&
         commit_i.creg <= CR_LE1) begin
-      if (move_field == 2'd1 && commit_i.creg_data != old_start) begin
+      if (move_field == 2'd1) begin
         start_moved = 1'b1;
-        steer       = settled && loop_q[move_loop].count > XLEN'(1);
+        steer = settled && loop_q[move_loop].count > XLEN'(1) && commit_i.creg_data != old_start;
       end else if (move_field == 2'd2 && commit_i.creg_data != old_last) begin
         end_moved = 1'b1;
         steer = settled && loop_q[move_loop].body &&
@@ -476,7 +484,7 @@ module sy_fetch_loop
     end
   end
 
-  assign inval_o      = restart_end;
+
   assign restart_o    = restart_q;
   assign steer_o      = steer;
   assign steer_line_o = commit_i.creg_data[LINE_SHIFT+:LINE_AW];

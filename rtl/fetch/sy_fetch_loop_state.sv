@@ -32,10 +32,10 @@ module sy_fetch_loop_state
     input commit_t commit_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic ret_i,
-    input logic suspend_i,  // the return lands in a live body
+    input logic [1:0] suspend_i,  // the return lands in this live body
     input logic [1:0] ret_fresh_i,
     input logic end_moved_i,
-    input logic inval_i,
+    input logic restart_i,  // the pass after a move to LS ends
     input logic flush_i,
     input logic flush_vec_i,
     input loop_state_t loop_state_i,
@@ -271,15 +271,15 @@ module sy_fetch_loop_state
     // outermost live loop, and that back-edge is left to F0.
     if (ret_i) begin
       for (int n = 0; n < 2; n++) begin
-        loop_d[n].fresh = ret_fresh_i[n];
-        if (suspend_i) begin
+        loop_d[n].fresh = ret_fresh_i[n] && !suspend_i[n];
+        if (suspend_i != 2'b00) begin
           loop_d[n].started = 1'b0;
           loop_d[n].body    = 1'b0;
         end
       end
     end
 
-    if (end_moved_i || inval_i) begin
+    if (end_moved_i || restart_i) begin
       for (int n = 0; n < 2; n++) begin
         loop_d[n].body   = 1'b0;
         saved_d[n].body  = 1'b0;
@@ -287,7 +287,7 @@ module sy_fetch_loop_state
       end
     end
 
-    if (inval_i) begin
+    if (restart_i) begin
       for (int n = 0; n < 2; n++) begin
         loop_d[n].started   = 1'b0;
         saved_d[n].started  = 1'b0;

@@ -11,7 +11,7 @@ module sy_loop_buffer
 ) (
     input logic clk_i,
     input logic rst_ni,
-    input logic inval_i,  // drop every entry, wins over a write to the array
+
     input logic flush_i,  // drop the captures of packets that did not commit
     input logic commit_i,  // the packet with sequence tag commit_seq_i commits
     input logic [FLIGHT_W-1:0] commit_seq_i,
@@ -70,7 +70,7 @@ module sy_loop_buffer
       write_slot_q <= '0;
       write_seq_q  <= '0;
     end else begin
-      write_q <= capture_i && !inval_i && !flush_i;
+      write_q <= capture_i && !flush_i;
       if (capture_i) begin
         write_slot_q <= capture_slot_i;
         write_seq_q  <= capture_seq_i;
@@ -89,7 +89,7 @@ module sy_loop_buffer
     end
   end
 
-  assign write_en = write_q && !inval_i && !flush_i;
+  assign write_en = write_q && !flush_i;
 
   // RELEASE
   // An entry that no committed live loop covers is released. Only the exit
@@ -129,10 +129,6 @@ module sy_loop_buffer
   // STORAGE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q    <= '0;
-      released_q <= '0;
-      pending_q  <= '0;
-    end else if (inval_i) begin
       valid_q    <= '0;
       released_q <= '0;
       pending_q  <= '0;
@@ -243,7 +239,7 @@ module sy_loop_buffer
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  `SY_ASSERT_KNOWN(write_known, {inval_i, write_q})
+  `SY_ASSERT_KNOWN(write_known, write_q)
   `SY_ASSERT(write_slot_known, write_q |-> !$isunknown(write_slot_q))
   `SY_ASSERT(write_count_legal,
              write_q |-> (write_entry_q.count != '0 && write_entry_q.count <= CNT_W'(ISSUE_W)))
@@ -252,7 +248,7 @@ module sy_loop_buffer
 
   assign dropped = released & ~(LOOP_SLOTS'(write_en) << write_slot_q);
 
-  `SY_ASSERT(released_gone, redirect_i && !inval_i |=> (valid_q & $past(dropped)) == '0)
+  `SY_ASSERT(released_gone, redirect_i |=> (valid_q & $past(dropped)) == '0)
   `SY_COVER(exit_reads_released,
             hit_o && !region_i && (slot_zero_i ? first_released : rest_released))
 `endif
