@@ -61,6 +61,7 @@ module sy_fetch_loop
     input loop_state_t loop_state_i,
     input logic flush_i,
     input logic flush_vec_i,
+    input logic flush_keep_i,  // a halt, or leaving one, keeps the capture position
     input logic [XLEN-1:0] resume_pc_i,  // where the flushed program goes on
     input logic [SEQ_W-1:0] restart_seq_i
 );
@@ -84,6 +85,8 @@ module sy_fetch_loop
   logic suspend_q;  // a return landed in a body, nothing is recorded
   logic suspend_n_q;  // in the body of this loop, the outermost live one
   logic [1:0] suspended;
+  fetch_place_t place;  // capture position before the packet in PA
+  fetch_place_t kept;  // and before the oldest packet that a flush discards
   logic [1:0] body_held;
   logic ret;
   logic [1:0] ret_fresh;
@@ -262,7 +265,8 @@ module sy_fetch_loop
       suspend_q   <= 1'b0;
       suspend_n_q <= 1'b0;
     end else if (flush_i) begin
-      suspend_q <= 1'b0;
+      suspend_q   <= flush_keep_i && kept.suspend;
+      suspend_n_q <= kept.suspend_n;
     end else if (suspend || (restart_end && !(emit_i && ((outer ? back1 : back0) || setup_i)))) begin
       suspend_q   <= 1'b1;
       suspend_n_q <= outer;
@@ -350,7 +354,7 @@ module sy_fetch_loop
       end
     end
     if (flush_i) begin
-      slot_d = '0;
+      slot_d = flush_keep_i ? kept.slot : '0;
     end
   end
 
@@ -367,6 +371,31 @@ module sy_fetch_loop
       body_held[n] = end_hit[n] && in_body[n] && slot_free;
     end
   end
+
+  // CAPTURE POSITION ACROSS A HALT
+  // A halt discards the packets that have left PA, and the pass goes on
+  // after it at the same slots, so the position before each packet in
+  // flight is kept by its sequence tag. The flush that leaves the halt
+  // keeps the position that the halt restored.
+  fetch_place_t [2**FLIGHT_W-1:0] place_q;
+
+  always_comb begin
+    place.slot      = slot_q;
+    place.suspend   = suspend_q;
+    place.suspend_n = suspend_n_q;
+    for (int n = 0; n < 2; n++) begin
+      place.started[n]    = loop_q[n].started;
+      place.start_slot[n] = loop_q[n].slot;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (emit_i) begin
+      place_q[seq_i[FLIGHT_W-1:0]] <= place;
+    end
+  end
+
+  assign kept = (seq_i != restart_seq_i) ? place_q[restart_seq_i[FLIGHT_W-1:0]] : place;
 
   // LOOP REGISTERS
   sy_fetch_loop_state u_state (
@@ -397,6 +426,9 @@ module sy_fetch_loop
       .restart_i         (restart_end),
       .flush_i           (flush_i),
       .flush_vec_i       (flush_vec_i),
+      .flush_keep_i      (flush_keep_i),
+      .keep_started_i    (kept.started),
+      .keep_slot_i       (kept.start_slot),
       .loop_state_i      (loop_state_i),
       .resume_pc_i       (resume_pc_i),
       .restart_seq_i     (restart_seq_i),

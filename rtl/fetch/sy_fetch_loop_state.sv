@@ -38,6 +38,9 @@ module sy_fetch_loop_state
     input logic restart_i,  // the pass after a move to LS ends
     input logic flush_i,
     input logic flush_vec_i,
+    input logic flush_keep_i,  // the capture position survives it
+    input logic [1:0] keep_started_i,  // the position to keep
+    input logic [1:0][LOOP_SLOT_W-1:0] keep_slot_i,
     input loop_state_t loop_state_i,
     input logic [XLEN-1:0] resume_pc_i,
     input logic [SEQ_W-1:0] restart_seq_i,
@@ -302,6 +305,10 @@ module sy_fetch_loop_state
         loop_d[n] =
             loop_new(loop_state_i.start[n], loop_state_i.last[n], loop_state_i.count[n], 1'b1);
         loop_d[n].fresh = resume_pc_i <= loop_state_i.start[n];
+        if (flush_keep_i) begin
+          loop_d[n].started = keep_started_i[n];
+          loop_d[n].slot    = keep_slot_i[n];
+        end
         hold_seq_d[n] = restart_seq_i;
       end
       pend_count_d  = '0;

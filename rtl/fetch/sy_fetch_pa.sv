@@ -46,10 +46,7 @@ module sy_fetch_pa
     input commit_t commit_i,
     input logic [XLEN-1:0] br_target_i,  // pending-branch register, a BR target after its commit
     input loop_state_t loop_state_i,
-    // The halt bit is handled by the run state in sy_fetch.
-    /* verilator lint_off UNUSEDSIGNAL */
     input redirect_t redirect_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic ex_valid_i,
     input logic [SEQ_W-1:0] ex_seq_i,
     output logic dly_ok_o,
@@ -340,6 +337,7 @@ module sy_fetch_pa
       .loop_state_i   (loop_state_i),
       .flush_i        (redirect_i.valid),
       .flush_vec_i    (redirect_i.vec),
+      .flush_keep_i   (redirect_i.halt || !run_i),
       .resume_pc_i    (resume_pc),
       .restart_seq_i  (seq_base)
   );

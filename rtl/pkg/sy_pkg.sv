@@ -333,6 +333,15 @@ package sy_pkg;
     logic                   body;     // body held in the loop buffer, a hint for F0
   } fetch_loop_t;
 
+  // capture position of packet assembly before a packet, kept across a halt
+  typedef struct packed {
+    logic [LOOP_SLOT_W:0]        slot;        // capture pointer
+    logic [1:0]                  started;
+    logic [1:0][LOOP_SLOT_W-1:0] start_slot;
+    logic                        suspend;     // the pass records nothing
+    logic                        suspend_n;
+  } fetch_place_t;
+
   typedef struct packed {
     logic                   valid;
     op_t [MAX_ISSUE_W-1:0]  ops;       // op k of the packet in ops[k]
