@@ -70,7 +70,7 @@ Pipeline
      - ``sy_fetch``
      - ITCM data into the fetch buffer
    * - PA
-     - ``sy_fetch``, ``sy_loop_buffer``
+     - ``sy_fetch_pa`` and its submodules
      - parallel-bit scan, packet assembly, loop decisions, loop-buffer read and capture, sequence tag
    * - DC
      - ``sy_dispatch``, ``sy_decode``
@@ -196,63 +196,83 @@ interrupts. An AXI master access goes out only in a
 cycle in which its packet could otherwise commit, and from then on the packet
 is not pre-empted.
 
-DMA writes and the fetch buffer
--------------------------------
+Fetch, loops and ITCM writes
+----------------------------
 
 F0 fetches two lines at a time into an 8-line fetch buffer, and PA assembles
-packets from it or reads them from the loop buffer. A DMA write granted at the
-ITCM marks every fetch-buffer copy of its line, a copy whose data is still in
-F1 included, as stale for each hardware loop that is not live on a committed
-setup. A setup, or a move to LC, LS or LE, that leaves PA or commits later
-marks every line the DMA has written since its fetch as stale for its own
-loop. Only a new fetch into the entry clears the marks. PA reads them only for
-packets that it would capture, so a packet outside loop bodies can run the old
-words until its line is fetched again, and so can a loop that was already
-running when the write came.
+packets from it or reads them from the 32-slot loop buffer. PA is split into
+the lookup of the fetch buffer (``sy_fetch_lookup``), the pre-decode of the
+control op (``sy_fetch_predecode``), the loop decisions (``sy_fetch_loop``
+with its registers in ``sy_fetch_loop_state``), the loop buffer
+(``sy_loop_buffer``) and the queue to decode (``sy_fetch_queue``).
 
-A packet that PA would capture (it lies in the body of a live loop and is not
-read from the loop buffer) and that starts in a line marked stale for that
-loop, or crosses into one, does not leave PA. PA fetches its line again, as
-after a fetch-buffer miss, and the packet leaves with the words read after the
-write. The refetch also renews the lines after it. With the ITCM free it
-leaves 3 EX1 cycles empty before that packet in the first pass, and the later
-passes run from the loop buffer with no bubble (``loop_setup_after_dma``,
-``make test``).
+Slots are taken in execution order, as the instruction set counts them. PA
+keeps the capture pointer, and each loop remembers the slot of its start
+packet for its back-edges. A packet in a loop region that the loop buffer
+does not hold at its slot is read from the fetch buffer and captured there,
+so a pass that takes another path than the one before records over it. The
+pointer past slot 31 raises the loop-overflow exception. A setup with count
+0 runs in PA as a loop with count 1, and its end packet writes LC to the 0
+that it already holds. Captures of packets that a flush discards are
+dropped, because those packets never ran. A halt keeps the capture position
+of the oldest discarded packet, which PA stores by sequence tag for the
+packets in flight, and the flush that leaves the halt keeps it as well.
 
-Three kinds of packet leave PA from a marked line all the same:
+Neither buffer follows DMA writes. We keep the copies as the rules of the
+instruction set allow and drop them at the points the rules name:
 
-- a delay packet of a branch packet, taken or not, because the commit rule
-  promises it to EX1
-- the packet after the third delay packet, because an interrupt take that
-  waits for the shadow needs it in EX1
-- a packet that has already been fetched again for a mark, because a DMA that
-  keeps writing the line would otherwise hold fetch off for its whole burst
+.. list-table::
+   :header-rows: 1
 
-Such a packet is not captured. The capture pointer moves on as if it had
-been, so the loop-overflow count is not changed, and a later pass finds the
-slot empty and fetches the packet again. PA also fetches again at the next
-packet that is none of the three, from either buffer, and it does the same
-after a DMA write granted while the setup of a live loop is in flight.
-That drops every marked copy before a later pass can find it. The branch
-commit rule does not look at marks.
+   * - Copy
+     - Serves until
+   * - Fetch-buffer line that the DMA did not write after its fetch
+     - it leaves the buffer
+   * - Fetch-buffer line that the DMA wrote after its fetch (the write marks
+       every copy of its line, one whose data is still in F1 included)
+     - the landing of the next taken branch or return in PA, or a flush
+   * - Loop-buffer entry that a committed live loop covers (LS to LE)
+     - a pass reaches another packet at its slot
+   * - Released loop-buffer entry (no committed live loop covers it)
+     - the next redirect. Only the exit through the held trace reads it
 
-A DMA write that invalidates the loop buffer (interface, section Where
-requests meet) drops the captured packets but keeps the capture pointer and
-the loops that have started. The loop-overflow count therefore still runs
-from the setup, and the 33rd packet of the first pass faults as it would
-without the write (``loop_overflow_dma``, ``make test``). Until the next
-back-edge the body packets move the pointer without being captured, because
-the fetch buffer may still hold copies read before the write. The next pass
-fills the empty slots. A fall-through out of every body, a flush, a setup and
-a move to LC, LS or LE end this window early.
+A branch lands in PA when the packet after its third delay packet is next,
+so the delay packets keep the lines that the branch commit rule promised
+them. From then on the lookup ignores a dead copy, and F0 reads its line
+again into the same entry when it has nothing more urgent, after the side
+buffer, a PA refetch and a moved loop boundary and before sequential fetch.
+An exit whose lines wait behind a body running from the loop buffer then
+finds them current. Flushes (interrupt and exception entry, halt, resume
+and step) empty the fetch buffer. The loop buffer judges cover from the
+committed LC, LS and LE, because PA decrements ahead of commit, and it
+releases nothing while a setup or loop-register move is in flight.
+
+A move to LS is read in EX1, so F0 fetches the new start a cycle after the
+commit, below the side-buffer read of interrupt entry. With the move 4
+packets before the end packet the start reaches EX1 right after it. The
+rest of the pass runs from the loop buffer against the old start, without
+capture, and the next pass is recorded from the slot of the new start. A
+move to an earlier LE keeps the loop buffer. When the new end lies before
+the line of the last packet taken from the fetch buffer, F0 fetches the
+lines after it in the same way, because the slots after the new end may
+hold other packets.
+
+After a return into the body of a live loop, and after a move to LS once
+the pass it came in has ended, the outermost live loop neither reads nor
+captures until its next back-edge or a setup. The return clears the loop's
+capture state, so F0 follows that back-edge and it takes no cycle.
+``backedge_timing``, ``loop_ls_move_far``, ``loop_le_move_branch``,
+``loop_return_*``, ``loop_overflow_*`` and the ITCM-write tests
+(``itcm_redirect_resident``, ``loop_break_overlay``, ``loop_exit_dma_redirect``,
+``halt_patch`` and others) check this with ``make test``.
 
 Interrupt entry
 ---------------
 
 When ``sy_ctrl`` prioritizes an interrupt, it asks ``sy_fetch`` for the
 handler's vector line and holds the request while that interrupt stays chosen.
-F0 reads the line into the side buffer ahead of program fetch and of a PA
-refetch. Only a control redirect or a taken-branch target goes first. Dispatch
+F0 reads the line into the side buffer ahead of program fetch, a PA refetch
+and the fetch of a moved loop boundary. Only a control redirect or a taken-branch target goes first. Dispatch
 decodes the handler's first packet from the side buffer, and the take waits for
 a packet at a boundary and for the copy to have been present for two cycles,
 because dispatch registers the handler packet's address sums and checks. The

@@ -7,7 +7,10 @@ it and reported the faults they could show. A second review of the plan added
 cases 10 to 15, and proposed changes to the architecture are reviewed the
 same way from case 16 on. Every case below was fixed in the architecture or the
 instruction set, or is marked otherwise. The last column names the test or run
-that covers it, or says that none exists yet.
+that covers it, or says that none exists yet. Cases 19, 21 and 24 to 31
+concern the DMA release of the loop buffer and the stale marks of the fetch
+buffer, which the ITCM write rule of cases 32 and 33 replaced, and their tests
+now run against that rule.
 
 .. list-table::
    :header-rows: 1
@@ -152,7 +155,7 @@ that covers it, or says that none exists yet.
      - Proposed change, as case 25: the refetch releases the loop buffer and restarts capture, so the first pass runs past its 33rd distinct packet without the loop-overflow exception.
      - medium
      - An exempt packet is not captured and leaves its slot empty, so the slot count of the pass is kept. A DMA write into a live loop's lines still restarts capture and moves the exception a pass late, which remains a known issue.
-     - ``loop_overflow_dma`` (listed as a known issue)
+     - ``loop_overflow_dma``
    * - 28
      - Proposed change: the write marks of the fetch buffer are taken over by a loop setup. A loop armed by moves to LS, LE and LC never takes them over, so it replays the old words of a written line.
      - low
@@ -166,10 +169,65 @@ that covers it, or says that none exists yet.
    * - 30
      - Proposed change: a DMA release of the loop buffer keeps the capture pointer so that the overflow count runs on. The count follows the packets in the order they run, so a body that branches back inside itself counts a packet twice, and one that skips packets counts too few, with or without a DMA write. A 24-packet body that revisits 22 packets takes the loop-overflow exception without cause.
      - medium
-     - Not fixed. The count needs each packet compared against the held packets, or a counted bit per slot, and is listed as a known issue.
-     - ``loop_overflow_revisit``, ``loop_overflow_branch``, ``loop_overflow_dma_gap``, ``loop_overflow_dma_revisit`` (all listed as known issues)
+     - The instruction set now counts slots of a pass in execution order, as the loop buffer does (case 41).
+     - ``loop_overflow_revisit``, ``loop_overflow_branch``, ``loop_overflow_dma_gap``, ``loop_overflow_dma_revisit``
    * - 31
      - Proposed change, as case 30: body packets after the release move the pointer but are not captured until the next back-edge. That window outlives the loop it was opened in, so a loop armed again by a move to LC0, or to LE0 and LC0, skips the refetch of a written line.
      - medium
      - The window also ends at a fall-through out of every body, a flush, and a setup or loop-register move that leaves the front end or commits.
      - ``loop_rearm_dma_new``, ``loop_overflow_dma_later``, ``loop_overflow_dma_sweep``, ``loop_overflow_dma_nested``, ``loop_overflow_setup_dma``, ``loop_overflow_dma``
+   * - 32
+     - Proposed change, the ITCM write rule without write marks: a poll loop keeps lines L and L+1 in the fetch buffer, the DMA writes L+1 and responds, and a taken ``B X`` into L+1 finds the resident copy and runs the old words after a redirect that followed the write. An overlay of a loop that fell through is recorded from resident copies in the same way.
+     - high
+     - A DMA write marks every fetch-buffer copy of its line, one still in F1 included. The copy serves the delay packets and dies when the branch lands in PA. F0 reads a dead copy again into its own entry when it is free, so branch timing is kept.
+     - ``itcm_redirect_resident``, ``loop_overlay_rearm``, ``loop_exit_line_dma``
+   * - 33
+     - Proposed change: the exit after an earlier LE reads released slots. A branch in a later pass is a redirect after the DMA wrote those packets, and the exit still runs the recorded words.
+     - medium
+     - An entry that no committed live loop covers is released. Only the exit reads it, and the next redirect drops it.
+     - ``loop_exit_dma_redirect``, ``loop_exit_dma_stale``
+   * - 34
+     - Proposed change: a branch in a later pass moves a recorded packet to another slot, so it is fetched with the new words while it stays recorded at its old slot with the old words, against the rule as first written.
+     - medium
+     - The instruction set now keeps the recorded words only for a packet that a pass reaches at the slot where it was recorded. No RTL change.
+     - ``loop_dma_branch_slot``
+   * - 35
+     - Proposed change: the slot count after an interrupt is not defined by architectural state. A handler that runs its own loop moves the count of the resumed pass, so an overflowing body can escape the exception or a legal one can take it.
+     - medium
+     - After a return into a live body, and after a move to LS, the pass records nothing and raises no overflow until the next back-edge of the outermost live loop. A halt keeps the capture position of the oldest packet it discards.
+     - ``loop_overflow_irq_loops``, ``irq_return_loop_dma``, ``halt_patch``, ``loop_return_edges``, ``loop_return_nested``, ``loop_return_exc``
+   * - 36
+     - Proposed change: a move to LS 3 packets before the end needs its register value at the ITCM request in the cycle it is read, the path declined for BR at 425 MHz, so the back-edge costs a cycle when the new start is in neither buffer.
+     - medium
+     - A move to LS must come 4 packets before the end packet, and the model flags a shorter distance. F0 fetches the new start a cycle after the commit, below the side-buffer read.
+     - ``loop_ls_move`` (3 packets, flagged), ``loop_ls_move_far``, ``irq_entry_contended``
+   * - 37
+     - Proposed change: keeping the loop buffer across a move to an earlier LE after a branch landed in the body brings back the exit wait of case 20.
+     - medium
+     - The buffer is kept, and F0 fetches the lines after the new end when they lie before the fetch stream mark, so the back-edge and the exit take no cycle. A move in the last pass 3 packets before the new end can still cost a cycle at the exit (known issues).
+     - ``loop_le_move_branch``, ``loop_exit_trace_gap``, ``loop_le_move_exit``
+   * - 38
+     - Proposed change: a move to LC of 0 releases nothing, so a setup at the same addresses after a DMA overlay replays the old recording.
+     - low
+     - A loop whose count becomes 0 by any means releases its recorded packets, since cover is judged from the committed LC.
+     - ``loop_break_overlay``
+   * - 39
+     - Proposed change: a packet can mix old and new words, within one copy (two DMA beats into one line) or across two reads, and the vector-line rule covered only the handler's first packet.
+     - low
+     - The rule holds per 128-bit ITCM word, and every packet of the vector line runs old or new words until the first redirect after entry. No RTL change.
+     - ``itcm_torn_packet``, ``irq_vector_rewrite``
+   * - 40
+     - Proposed change: leaving a halt is not a redirect, so a debugger's patch at the halted packet may never be seen.
+     - low
+     - Leaving a halt is a redirect. The flush empties the fetch buffer, and the loop buffer keeps only what a live loop covers.
+     - ``halt_patch``
+   * - 41
+     - Proposed change: the exception table counts captured packets while the rule counts slots of a pass, and a setup with count 0 records nothing in its single pass.
+     - low
+     - The table counts the 33rd slot of a pass, and a setup with count 0 runs in packet assembly as a loop with count 1.
+     - ``loop_overflow_count0``, ``loop_overflow_paths``, ``loop_overflow_revisit``, ``loop_overflow_branch``, ``loop_overflow_dma_gap``, ``loop_overflow_dma_revisit``
+   * - 42
+     - The review of this change also worked sixteen cases without a fault, among them an overlay set up again after a branch, writes into a running inner loop and after LE, a move to LS with an interrupt before the end packet, full vector queues around a move, nested bodies of exactly 32 slots and reset in mid-loop with a DMA burst outstanding.
+     - none
+     - No fault found.
+     - the tests named in cases 32 to 41

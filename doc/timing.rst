@@ -631,6 +631,35 @@ is to be made in the RTL of packet assembly.
 Both steps of ``make build/equiv/large-i4/sy_fetch_pa/equiv.ok`` passed on
 that layout (exit 0, 29 s and 4 s).
 
+The ITCM write rule then replaced the stale marks and the DMA release of the
+loop buffer, and packet assembly was split into its submodules (commit
+``866dfa6``). The loop setup output ``setup_o`` and the port path behind it
+are gone. Both fetch runs with four slots were synthesized again by their own
+targets (``make build/synth/large-i4/sy_fetch_pa/run.ok`` and
+``make build/synth/large-i4/sy_fetch/run.ok``).
+
+.. list-table:: Front-end runs on ``866dfa6``
+   :header-rows: 1
+
+   * - Run
+     - Worst path (ideal clocks)
+     - Slack (ps)
+     - Estimate (ps)
+     - Cells
+   * - large-i4 ``sy_fetch``
+     - ``commit_i`` to ``u_pa.u_loop.u_state.saved_q``
+     - -114.9
+     - 68
+     - 41,533
+   * - large-i4 ``sy_fetch_pa``
+     - ``fb_tag_i`` to ``u_loop.u_state.loop_q``
+     - -127.9
+     - 36
+     - 33,317
+
+The estimate names ``dly_ok_o`` as the latest path in both runs, from the
+fetch-buffer tags in the unit and from the packet address in the whole fetch.
+
 The other blocks were laid out on the RTL of ``ce7065b`` with the flow
 (``syn/`` and ``tools/``) of ``ec199a4``, by the per-block targets, and
 summarized by the same script. ``sy_dtcm`` ran before the last change of that
