@@ -64,6 +64,7 @@ module sy_fetch
   logic [FB_LINES-1:0]              fb_data_valid_q;
   logic [FB_LINES-1:0]              fb_written_q;  // the DMA wrote the line after its fetch
   logic [FB_LINES-1:0]              fb_dead_q;  // and a redirect has landed since
+  logic [FB_LINES-1:0]              fb_before_q;  // read before the last taken branch committed
   logic [FB_LINES-1:0]              fb_dead;
   logic [FB_LINES-1:0][ LINE_W-1:0] fb_data_q;
   logic [   FB_AW-1:0]              fb_head_q;
@@ -389,36 +390,48 @@ module sy_fetch
 
   // DMA WRITE MARKS
   // A DMA write marks every copy of its line, including one whose data is
-  // still on its way. The copy serves on until a redirect lands in PA, so
-  // that the delay packets keep their lines, and is dead from then on. PA
-  // reports the landing from a register, in the cycle in which the target
-  // is looked up, to keep its lookup off this port. Only a later fetch into
-  // the entry clears both marks.
-  assign fb_dead = fb_dead_q | (fb_written_q & {FB_LINES{landed}});
+  // still on its way. A copy read before a taken branch commits serves on
+  // until the branch lands in PA, so that the delay packets keep their
+  // lines, and is dead from then on if it was written. A copy read after the
+  // commit, such as the target, is not. PA reports the landing from a
+  // register, in the cycle in which the target is looked up, to keep its
+  // lookup off this port. Only a later fetch into the entry clears the marks.
+  logic branch_taken;
+
+  assign branch_taken = commit_i.valid && commit_i.br_taken;
+  assign fb_dead = fb_dead_q | (fb_written_q & fb_before_q & {FB_LINES{landed}});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fb_written_q <= '0;
       fb_dead_q    <= '0;
+      fb_before_q  <= '0;
     end else begin
+      if (branch_taken) begin
+        fb_before_q <= '1;
+      end
       for (int unsigned e = 0; e < FB_LINES; e++) begin
         logic hit;
         hit = dma_write && fb_tag_q[e] == dma_line;
         fb_written_q[e] <= fb_written_q[e] || hit;
-        fb_dead_q[e]    <= fb_dead_q[e] || (landed && (fb_written_q[e] || hit));
+        fb_dead_q[e]    <= fb_dead_q[e] || (landed && fb_before_q[e] && (fb_written_q[e] || hit));
       end
       if (fetch_gnt && fetch_to_buffer) begin
         fb_written_q[tail]           <= 1'b0;
         fb_written_q[tail+FB_AW'(1)] <= 1'b0;
         fb_dead_q[tail]              <= 1'b0;
         fb_dead_q[tail+FB_AW'(1)]    <= 1'b0;
+        fb_before_q[tail]            <= 1'b0;
+        fb_before_q[tail+FB_AW'(1)]  <= 1'b0;
       end
       if (fetch_gnt && refill_take) begin
         fb_written_q[refill_entry] <= 1'b0;
         fb_dead_q[refill_entry]    <= 1'b0;
+        fb_before_q[refill_entry]  <= 1'b0;
         if (refill_pair) begin
           fb_written_q[refill_entry+FB_AW'(1)] <= 1'b0;
           fb_dead_q[refill_entry+FB_AW'(1)]    <= 1'b0;
+          fb_before_q[refill_entry+FB_AW'(1)]  <= 1'b0;
         end
       end
     end
