@@ -660,6 +660,12 @@ targets (``make build/synth/large-i4/sy_fetch_pa/run.ok`` and
 The estimate names ``dly_ok_o`` as the latest path in both runs, from the
 fetch-buffer tags in the unit and from the packet address in the whole fetch.
 
+``sy_fetch_pa`` with four slots was laid out on that commit by ``make
+build/pnr/large-i4/sy_fetch_pa/flow.ok`` and passes: 38,659 cells, 50%
+utilization, +86.1 ps setup and +25.8 ps hold at the slow corner, +516.0 ps
+setup and +8.0 ps hold at the fast corner, no DRC violation and no unrouted
+net. Its routed netlist was not proved equal to the RTL.
+
 The other blocks were laid out on the RTL of ``ce7065b`` with the flow
 (``syn/`` and ``tools/``) of ``ec199a4``, by the per-block targets, and
 summarized by the same script. ``sy_dtcm`` ran before the last change of that
