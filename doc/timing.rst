@@ -632,13 +632,16 @@ Both steps of ``make build/equiv/large-i4/sy_fetch_pa/equiv.ok`` passed on
 that layout (exit 0, 29 s and 4 s).
 
 The ITCM write rule then replaced the stale marks and the DMA release of the
-loop buffer, and packet assembly was split into its submodules (commit
-``866dfa6``). The loop setup output ``setup_o`` and the port path behind it
-are gone. Both fetch runs with four slots were synthesized again by their own
-targets (``make build/synth/large-i4/sy_fetch_pa/run.ok`` and
-``make build/synth/large-i4/sy_fetch/run.ok``).
+loop buffer, and packet assembly was split into its submodules. The loop
+setup output ``setup_o`` and the port path behind it are gone. Both fetch
+runs with four slots were synthesized by their own targets
+(``make build/synth/large-i4/sy_fetch_pa/run.ok`` on ``866dfa6``, whose
+packet assembly is unchanged since, and
+``make build/synth/large-i4/sy_fetch/run.ok`` on ``7f1c49f``) and laid out by
+``make build/pnr/large-i4/sy_fetch_pa/flow.ok`` and
+``make build/pnr/large-i4/sy_fetch/flow.ok`` on the same commits.
 
-.. list-table:: Front-end runs on ``866dfa6``
+.. list-table:: Front-end runs under the ITCM write rule
    :header-rows: 1
 
    * - Run
@@ -646,25 +649,47 @@ targets (``make build/synth/large-i4/sy_fetch_pa/run.ok`` and
      - Slack (ps)
      - Estimate (ps)
      - Cells
-   * - large-i4 ``sy_fetch``
-     - ``commit_i`` to ``u_pa.u_loop.u_state.saved_q``
-     - -114.9
-     - 68
-     - 41,533
-   * - large-i4 ``sy_fetch_pa``
+   * - large-i4 ``sy_fetch`` (``7f1c49f``)
+     - ``u_pa.pc_q`` to ``u_pa.u_loop.u_state.loop_q``
+     - -67.6
+     - 51
+     - 41,679
+   * - large-i4 ``sy_fetch_pa`` (``866dfa6``)
      - ``fb_tag_i`` to ``u_loop.u_state.loop_q``
      - -127.9
      - 36
      - 33,317
 
-The estimate names ``dly_ok_o`` as the latest path in both runs, from the
-fetch-buffer tags in the unit and from the packet address in the whole fetch.
+The estimate names ``dly_ok_o`` as the latest path in both runs. Both
+layouts pass, with no DRC violation and no unrouted net:
 
-``sy_fetch_pa`` with four slots was laid out on that commit by ``make
-build/pnr/large-i4/sy_fetch_pa/flow.ok`` and passes: 38,659 cells, 50%
-utilization, +86.1 ps setup and +25.8 ps hold at the slow corner, +516.0 ps
-setup and +8.0 ps hold at the fast corner, no DRC violation and no unrouted
-net. Its routed netlist was not proved equal to the RTL.
+.. list-table:: Front-end layouts under the ITCM write rule
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - Utilization
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+   * - large-i4 ``sy_fetch``
+     - 47,053
+     - 46%
+     - +207.0
+     - +20.4
+     - +633.0
+     - +13.6
+   * - large-i4 ``sy_fetch_pa``
+     - 38,659
+     - 50%
+     - +86.1
+     - +25.8
+     - +516.0
+     - +8.0
+
+Their routed netlists were not proved equal to the RTL, and the whole builds
+were not synthesized or laid out again.
 
 The other blocks were laid out on the RTL of ``ce7065b`` with the flow
 (``syn/`` and ``tools/``) of ``ec199a4``, by the per-block targets, and
