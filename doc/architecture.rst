@@ -230,7 +230,8 @@ instruction set allow and drop them at the points the rules name:
      - it leaves the buffer
    * - Fetch-buffer line that the DMA wrote after its fetch (the write marks
        every copy of its line, one whose data is still in F1 included)
-     - the landing of the next taken branch or return in PA, or a flush
+     - the landing in PA of the first taken branch or return that commits
+       after its fetch, or a flush
    * - Loop-buffer entry that a committed live loop covers (LS to LE)
      - a pass reaches another packet at its slot
    * - Released loop-buffer entry (no committed live loop covers it)
@@ -238,7 +239,7 @@ instruction set allow and drop them at the points the rules name:
 
 A branch lands in PA when the packet after its third delay packet is next,
 so the delay packets keep the lines that the branch commit rule promised
-them. From then on the lookup ignores a dead copy, and F0 reads its line
+them, and a copy read after the commit, such as the target, serves on. From then on the lookup ignores a dead copy, and F0 reads its line
 again into the same entry when it has nothing more urgent, after the side
 buffer, a PA refetch and a moved loop boundary and before sequential fetch.
 An exit whose lines wait behind a body running from the loop buffer then
