@@ -5,7 +5,6 @@ from dv.tests.common import Case, align, emit, finish, itcm_old_arg, itcm_rewrit
 COUNT = 6
 WAIT = 80
 OLD_STEP, NEW_STEP = 1, 100
-REFETCH_GAP = 3  # empty EX1 cycles of a refetch with the ITCM free
 PLACES = ('start', 'first', 'last', 'cross', 'moves')
 
 
@@ -22,8 +21,10 @@ def build(params):
 
     # A wait loop runs from the loop buffer while the DMA writes a line that
     # sits in the fetch buffer behind it, outside the wait loop's lines. The
-    # loop set up after the wait holds that line in its body, so every pass
-    # must run the written step.
+    # loop set up after the wait holds that line in its body. No redirect
+    # comes between the write and the setup, so the first pass may record
+    # the old or the new step, and every later pass must replay what it
+    # recorded.
     for distance in (2, 3, 4):
         for place in PLACES:
             if place == 'start' and distance * ops_per_line > 12:
@@ -98,7 +99,6 @@ def build(params):
             fields = text.split()
             done[int(fields[8], 16)] = int(fields[13])
         events = [event for event in trace(case_dir) if event[1] == 'commit']
-        pcs = [pc for _, _, _, pc in events]
         commits = {}
         for cycle, _, _, pc in events:
             commits.setdefault(pc, cycle)
@@ -110,22 +110,14 @@ def build(params):
                 problems.append(f'{name}: write ended in cycle {done[address]}, '
                                 f'setup committed in cycle {setup}')
 
-        # One refetch, at the first packet read from the written line, and no
-        # other empty EX1 cycle up to the packet after the last pass. Packets
-        # after a move to LC0 wait for it, so those blocks are not timed.
-        for (name, place), (_, address) in zip(blocks, rewrites):
-            if place == 'moves':
-                continue
-            first = pcs.index(labels[f'{name}_setup'])
-            last = len(pcs) - 1 - pcs[::-1].index(labels[f'{name}_end'])
-            gaps = [(events[k][0] - events[k - 1][0] - 1, events[k][3])
-                    for k in range(first + 1, min(last + 2, len(events)))
-                    if events[k][0] - events[k - 1][0] > 1]
-            expected = [(REFETCH_GAP, prog.packet_of[address])]
-            if gaps != expected:
-                problems.append(f'{name}: empty EX1 cycles before packets '
-                                f'{[(gap, hex(pc)) for gap, pc in gaps]}, expected '
-                                f'{[(gap, hex(pc)) for gap, pc in expected]}')
+        # The write costs no back-edge a cycle.
+        for name, _ in blocks:
+            end, start = labels[f'{name}_end'], labels[f'{name}_start']
+            edges = [events[k][0] - events[k - 1][0] - 1 for k in range(1, len(events))
+                     if events[k - 1][3] == end and events[k][3] == start]
+            if len(edges) != COUNT - 1 or any(edges):
+                problems.append(f'{name}: back-edges with {edges} empty EX1 cycles, expected '
+                                f'{COUNT - 1} with none')
         return problems
 
     return Case(prog, sim_check=sim_check, plusargs=[old, rewrite, '+commit_trace'])
