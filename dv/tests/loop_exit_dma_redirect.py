@@ -22,9 +22,10 @@ def build(params):
     # 4, which releases packets 5 to 7. The DMA writes their lines before or
     # after a later pass branches from packet 0 to the new end, a redirect.
     # The last pass falls through at packet 4, and the exit may read the
-    # released slots only if no redirect came after the write response, so
-    # after the branch it must run the new words of packets 5 to 7. The
-    # back-edges and the exit take no cycle.
+    # released slots only if no redirect came after their release, so after
+    # the branch it must run the new words of packets 5 to 7. The back-edges
+    # take no cycle, and so does the exit when no branch was taken. After a
+    # branch the exit reads packet 5 from the ITCM, which is not timed.
     for written, branch in SHAPES:
         for pad in (0, 1, 3):
             name = f'redirect_{written}_{branch}_{pad}'
@@ -57,8 +58,9 @@ def build(params):
             low = prog.labels[f'{name}_{NEW_END + 1}'] // line * line
             high = (prog.labels[f'{name}_{BODY - 1}'] // line + 1) * line
             rewrites.append((f'{name}_0', written, low, high - low))
-            pairs += [(f'{name}_{BODY - 1}', f'{name}_0'), (f'{name}_{NEW_END}', f'{name}_0'),
-                      (f'{name}_{NEW_END}', f'{name}_{NEW_END + 1}')]
+            pairs += [(f'{name}_{BODY - 1}', f'{name}_0'), (f'{name}_{NEW_END}', f'{name}_0')]
+            if not branch:
+                pairs.append((f'{name}_{NEW_END}', f'{name}_{NEW_END + 1}'))
     finish(prog)
 
     labels = prog.labels
