@@ -114,8 +114,8 @@ before the redirect's packet committed, or a later one. A later one includes
 the words of a write whose W line comes up to 64 packets after the packet,
 because the data of a burst reaches the ITCM before its response. For the
 vector line after an interrupt entry the point is where that interrupt was
-last enabled, until the next redirect. When the logged words are allowed, the model runs
-them, and otherwise it runs the words it expects and logs those, so the
+last enabled, until the next redirect. When the logged words are allowed, the
+model runs them, and otherwise it runs the words it expects and logs those, so the
 compare fails at that packet's O line. Packets that raise an exception carry
 no words on the trace and run the words the model expects. The model takes
 the end of a halt (an H line with ``run`` or ``step``) as a redirect after
@@ -126,8 +126,20 @@ describes, including the start slot of an inner loop inside a live outer
 body, passes that record nothing after a return into a live body or a move
 to LS, and the single pass of a count of 0.
 
+The testbench cannot see when fetch reads a line, so the tests sweep the
+write instead. ``itcm_torn_packet`` starts a write of the lines that hold
+4-op packets across every 128-bit word boundary of a region, and of the
+vector line that holds a B and its delay packets, from each commit in a
+range around the fetch of those lines. A region is reached by fall-through
+or by a taken B, and every sweep must run from regions that ran only old
+words to regions that ran only new ones. ``halt_patch`` rewrites the code
+through the DMA port while the core is halted (``+halt_at`` with an address
+and a size), inside and outside a loop, and then resumes or steps.
+
 We time every back-edge of the tests around ITCM writes at zero cycles
-through the writes. ``random_mix`` times the back-edges whose end and start
+through the writes. The exit after an earlier LE is not timed once a branch
+has landed since the move (``loop_exit_dma_redirect``), because it then reads
+the ITCM. ``random_mix`` times the back-edges whose end and start
 packets hold no memory, vector, SYNC or branch op, because those can hold
 EX1 for reasons of their own. A test can name the rule violations that the
 model must flag (``loop_ls_move`` names a move to LS 3 packets before the
