@@ -236,7 +236,8 @@ module tb_commit_monitor
     if (halt_left && (!dut.halted_o || moved)) halt_left = 1'b0;
     if (!running || stopped) return;
     if (halt_logged && (dut.run_i || dut.step_i)) begin
-      add_line(packets, RANK_ITCM, 0, $sformatf("%0d H %s", packets, dut.run_i ? "run" : "step"));
+      if (dut.run_i) add_line(packets, RANK_ITCM, 0, $sformatf("%0d H run", packets));
+      else add_line(packets, RANK_ITCM, 0, $sformatf("%0d H step", packets));
       halt_logged = 1'b0;
       halt_left   = 1'b1;
     end else if (!halt_logged && !halt_left && dut.halted_o) begin

@@ -185,13 +185,22 @@ module tb_control
     return entry;
   endfunction
 
+  // The fields are counted first, because one simulator returns another
+  // count from $sscanf when the text ends before the format.
   function automatic halt_t parse_halt(input string text);
     halt_t entry;
+    int colons;
     int fields;
     entry  = '{default: 0};
-    fields = $sscanf(text, "%h:%d:%d:%h:%h", entry.pc, entry.count, entry.steps, entry.addr,
-                     entry.bytes);
-    if (fields != 3 && fields != 5) begin
+    colons = 0;
+    for (int index = 0; index < text.len(); index++) colons += text[index] == ":";
+    if (colons == 4) begin
+      fields = $sscanf(text, "%h:%d:%d:%h:%h", entry.pc, entry.count, entry.steps, entry.addr,
+                       entry.bytes);
+    end else begin
+      fields = $sscanf(text, "%h:%d:%d", entry.pc, entry.count, entry.steps);
+    end
+    if (fields != colons + 1 || (colons != 2 && colons != 4)) begin
       fail($sformatf("bad +halt_at entry %s", text));
     end
     return entry;
