@@ -200,7 +200,7 @@ now run against that rule.
      - Proposed change: a move to LS 3 packets before the end needs its register value at the ITCM request in the cycle it is read, the path declined for BR at 425 MHz, so the back-edge costs a cycle when the new start is in neither buffer.
      - medium
      - A move to LS must come 4 packets before the end packet, and the model flags a shorter distance. F0 fetches the new start a cycle after the commit, below the side-buffer read.
-     - ``loop_ls_move`` (3 packets, flagged), ``loop_ls_move_far``, ``irq_entry_contended``
+     - ``loop_ls_move`` (3 packets, flagged), ``loop_ls_move_far``, ``irq_entry_contended``, ``loop_ls_move_contended`` (listed as a known issue: a DMA turn at the ITCM delays the fetch of a start in neither buffer)
    * - 37
      - Proposed change: keeping the loop buffer across a move to an earlier LE after a branch landed in the body brings back the exit wait of case 20.
      - medium
