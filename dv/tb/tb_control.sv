@@ -25,7 +25,7 @@ module tb_control
   localparam int unsigned LINES = IRQ_N + 1;  // line IRQ_N is the NMI
   localparam int unsigned LINE_BYTES = ISSUE_W * OP_BYTES;
   localparam int unsigned VREG_PORTS = 4;
-  localparam int unsigned MAX_PAIRS = 16;
+  localparam int unsigned MAX_PAIRS = 256;
 
   typedef enum int {
     HOLD_ACK,
@@ -51,6 +51,8 @@ module tb_control
     logic [31:0] pc;
     int          count;
     int          steps;
+    logic [31:0] addr;   // ITCM bytes rewritten while halted, none for 0 bytes
+    int          bytes;
     int          seen;
     logic        done;
   } halt_t;
@@ -125,9 +127,6 @@ module tb_control
   logic last_valid;
   int pair_taken[MAX_PAIRS];
   int pair_gap[MAX_PAIRS];
-  longint unsigned itcm_busy_from = 0;
-  longint unsigned itcm_busy_to = 0;
-  logic itcm_busy = 1'b0;
   logic fixed_seen = 1'b0;
   int fixed_beats;
   longint unsigned fixed_first;
@@ -186,10 +185,22 @@ module tb_control
     return entry;
   endfunction
 
+  // The fields are counted first, because one simulator returns another
+  // count from $sscanf when the text ends before the format.
   function automatic halt_t parse_halt(input string text);
     halt_t entry;
-    entry = '{default: 0};
-    if ($sscanf(text, "%h:%d:%d", entry.pc, entry.count, entry.steps) != 3) begin
+    int colons;
+    int fields;
+    entry  = '{default: 0};
+    colons = 0;
+    for (int index = 0; index < text.len(); index++) colons += text[index] == ":";
+    if (colons == 4) begin
+      fields = $sscanf(text, "%h:%d:%d:%h:%h", entry.pc, entry.count, entry.steps, entry.addr,
+                       entry.bytes);
+    end else begin
+      fields = $sscanf(text, "%h:%d:%d", entry.pc, entry.count, entry.steps);
+    end
+    if (fields != colons + 1 || (colons != 2 && colons != 4)) begin
       fail($sformatf("bad +halt_at entry %s", text));
     end
     return entry;
@@ -257,7 +268,7 @@ module tb_control
       foreach (pieces[index]) raises.push_back(parse_raise(pieces[index]));
     end
 
-    // pc:count:steps
+    // pc:count:steps[:addr:bytes]
     if ($value$plusargs("halt_at=%s", text)) begin
       void'(split(text, pieces));
       foreach (pieces[index]) halts.push_back(parse_halt(pieces[index]));
@@ -561,8 +572,7 @@ module tb_control
         gap = int'(cycle - last_cycle);
         pair_taken[index]++;
         if (gap > pair_gap[index]) pair_gap[index] = gap;
-        if (gap > 1 && !itcm_busy && !(itcm_busy_to != 0 && last_cycle >= itcm_busy_from
-                                        && last_cycle <= itcm_busy_to + 2)) begin
+        if (gap > 1) begin
           fail($sformatf(
                "back-edge %08h to %08h took %0d cycles at cycle %0d",
                pair_end[index],
@@ -678,6 +688,17 @@ module tb_control
     wait_halted("after run_i fell");
     $display("tb control: halted at cycle %0d", cycle);
     repeat (8) @(posedge clk_i);
+
+    // patch through the rewrite queue, which no other DMA job shares
+    if (halts[which].bytes != 0) begin
+      start_rewrite(halts[which].addr, halts[which].bytes);
+      limit = cycle + 1000;
+      while (rewrite_jobs.size() != 0 && cycle < limit) @(posedge clk_i);
+      if (rewrite_jobs.size() != 0) fail("ITCM rewrite while halted did not end in 1000 cycles");
+      if (!halted_i) fail("halted_o fell during the ITCM rewrite");
+      repeat (4) @(posedge clk_i);
+    end
+
     for (int index = 0; index < steps; index++) begin
       step_commits = 0;
       stepping     = 1'b1;
@@ -728,19 +749,17 @@ module tb_control
     logic [7:0] image[$];
     resp_e resp;
     logic aborted;
+    longint unsigned started;
     for (int offset = 0; offset < bytes; offset++) begin
       image.push_back(tb_top.itcm_words[(addr+offset)/16][8*((addr+offset)%16)+:8]);
     end
-    itcm_busy      = 1'b1;
-    itcm_busy_from = cycle;
+    started = cycle;
     dma.write_bytes(ITCM_DMA_BASE + addr, image, 16, resp, aborted);
-    // End after the observer has counted and checked this edge, whatever
-    // order the simulator resumes the two in.
+    // End after the observer has counted this edge, whatever order the
+    // simulator resumes the two in.
     if (rst_ni) wait (counted_at == $realtime);
-    itcm_busy_to = cycle;
-    itcm_busy    = 1'b0;
     $display("tb control: ITCM rewrite of %0d bytes at %08h in cycles %0d to %0d", bytes, addr,
-             itcm_busy_from, itcm_busy_to);
+             started, cycle);
     if (aborted || resp != RESP_OKAY) fail($sformatf("ITCM rewrite got %s", resp.name()));
   endtask
 
@@ -750,17 +769,9 @@ module tb_control
     resp_e resp;
     logic aborted;
     int accepted;
-    if (!dtcm) begin
-      itcm_busy      = 1'b1;
-      itcm_busy_from = cycle;
-    end
     dma.fixed_bursts(dtcm ? DTCM_BASE + addr : ITCM_DMA_BASE + addr, size,
                      dtcm ? tb_top.dtcm_words[addr/16] : tb_top.itcm_words[addr/16], beats,
                      bursts, accepted, resp, aborted);
-    if (!dtcm) begin
-      itcm_busy_to = cycle;
-      itcm_busy    = 1'b0;
-    end
     if (accepted != beats * bursts) fail($sformatf("FIXED writes at %08h: %0d of %0d beats",
                                                    addr, accepted, beats * bursts));
     if (aborted || resp != RESP_OKAY) fail($sformatf("FIXED writes at %08h got %s", addr,

@@ -63,7 +63,9 @@ module sy_fetch
   logic [FB_LINES-1:0][LINE_AW-1:0] fb_tag_q;
   logic [FB_LINES-1:0]              fb_data_valid_q;
   logic [FB_LINES-1:0]              fb_written_q;  // the DMA wrote the line after its fetch
-  logic [FB_LINES-1:0][        1:0] fb_stale_q;  // and loop n must not replay the old words
+  logic [FB_LINES-1:0]              fb_dead_q;  // and a redirect has landed since
+  logic [FB_LINES-1:0]              fb_before_q;  // read before the last taken branch committed
+  logic [FB_LINES-1:0]              fb_dead;
   logic [FB_LINES-1:0][ LINE_W-1:0] fb_data_q;
   logic [   FB_AW-1:0]              fb_head_q;
   logic [     FB_AW:0]              fb_count_q;
@@ -83,8 +85,9 @@ module sy_fetch
   logic                             vec_branch_q;
   logic [   SEQ_W-1:0]              vec_seq;
   logic                             pa_empty;
-  logic [         1:0]              loop_settled;
-  logic [         1:0]              loop_setup;
+  logic                             landed;
+  logic                             steer;
+  logic [ LINE_AW-1:0]              steer_line;
 
   assign dma_line = itcm_dma_req_i.addr[LINE_SHIFT+:LINE_AW];
 
@@ -97,7 +100,7 @@ module sy_fetch
       .rst_ni         (rst_ni),
       .fb_tag_i       (fb_tag_q),
       .fb_data_valid_i(fb_data_valid_q),
-      .fb_stale_i     (fb_stale_q),
+      .fb_dead_i      (fb_dead),
       .fb_data_i      (fb_data_q),
       .fb_head_i      (fb_head_q),
       .fb_count_i     (fb_count_q),
@@ -112,10 +115,9 @@ module sy_fetch
       .follow_ret_ok_o(follow_ret_ok),
       .follow_end_o   (follow_end),
       .follow_start_o (follow_start),
-      .lb_inval_i     (dma_write),
-      .lb_dma_line_i  (dma_line),
-      .settled_o      (loop_settled),
-      .setup_o        (loop_setup),
+      .landed_o       (landed),
+      .steer_o        (steer),
+      .steer_line_o   (steer_line),
       .vec_next_pc_i  (vec_next_pc),
       .vec_branch_i   (vec_branch_q),
       .vec_seq_o      (vec_seq),
@@ -150,10 +152,18 @@ module sy_fetch
   logic [LINE_AW-1:0] fetch_line;
   logic               fetch_to_buffer;
   logic               fetch_gnt;
+  logic               steer_q;  // a moved loop boundary waits for F0
+  logic [LINE_AW-1:0] steer_line_q;
+  logic               steer_now;
+  logic               refill_want;  // a dead copy in the stream can be read again in place
+  logic [  FB_AW-1:0] refill_entry;
+  logic               refill_pair;  // and the entry after it holds the next line
+  logic               refill_now;
+  logic               refill_take;
 
   assign target_now = target_fetch && !redirect_i.valid;
   assign flush      = redirect_i.valid || (resteer && !target_fetch);
-  assign truncate   = target_now;
+  assign truncate   = target_now || steer_now;
   assign seq_room   = fb_count_q <= (FB_AW + 1)'(FB_LINES - 2);
 
   always_comb begin
@@ -170,10 +180,15 @@ module sy_fetch
 
   // The vector line goes ahead of a PA refetch, which keeps its line in
   // fetch_line_q as when the DMA wins, so that entry waits only for the ITCM.
+  // A moved loop boundary comes next. It keeps the lines of the packets
+  // still to leave PA, as a taken branch does, and fetches from the new
+  // start, or from the line of an earlier end for the loop exit.
   always_comb begin
     early_req       = 1'b0;
     early_line      = fetch_line_q;
     early_to_buffer = 1'b0;
+    steer_now       = 1'b0;
+    refill_now      = 1'b0;
     if ((vec_new || vec_pend_q) && !redirect_i.valid) begin
       early_req  = 1'b1;
       early_line = vec_new ? vec_addr_i[LINE_SHIFT+:LINE_AW] : vec_addr_q[LINE_SHIFT+:LINE_AW];
@@ -181,15 +196,39 @@ module sy_fetch
       early_req       = 1'b1;
       early_line      = jump_line;
       early_to_buffer = 1'b1;
+    end else if (steer_q && run_q && !redirect_i.valid) begin
+      early_req       = 1'b1;
+      early_line      = steer_line_q;
+      early_to_buffer = 1'b1;
+      steer_now       = 1'b1;
+    end else if (refill_want && run_q && !redirect_i.valid) begin
+      early_req  = 1'b1;
+      early_line = fb_tag_q[refill_entry];
+      refill_now = 1'b1;
     end else if (run_q && !redirect_i.valid && seq_room) begin
       early_req       = 1'b1;
       early_to_buffer = 1'b1;
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      steer_q      <= 1'b0;
+      steer_line_q <= '0;
+    end else if (redirect_i.valid) begin
+      steer_q <= 1'b0;
+    end else if (steer) begin
+      steer_q      <= 1'b1;
+      steer_line_q <= steer_line;
+    end else if (steer_now && !target_now) begin
+      steer_q <= 1'b0;
+    end
+  end
+
   assign fetch_req       = target_now || early_req;
   assign fetch_line      = target_now ? target_line : early_line;
   assign fetch_to_buffer = target_now || early_to_buffer;
+  assign refill_take     = refill_now && !target_now;
 
   // ITCM
   logic [LINE_W-1:0] first_line;
@@ -259,7 +298,7 @@ module sy_fetch
 
   // A taken branch truncates the buffer and may drop followed start lines, so
   // a back-edge can be followed again after it.
-  assign early_followed = redirect_i.valid ? 2'b00 : followed_q;
+  assign early_followed = (redirect_i.valid || steer_now) ? 2'b00 : followed_q;
   assign followed = target_now ? 2'b00 : early_followed;
 
   assign early_plain = follow_pick(
@@ -302,6 +341,8 @@ module sy_fetch
       fetch_line_q <= target_line;
     end else if (jump) begin
       fetch_line_q <= jump_line;
+    end else if (steer_now) begin
+      fetch_line_q <= steer_line_q;
     end
   end
 
@@ -312,6 +353,7 @@ module sy_fetch
   logic [   FB_AW-1:0] tail;
   logic                f1_buffer_q;
   logic [   FB_AW-1:0] f1_entry_q;
+  logic                f1_pair_q;  // the second line has an entry as well
   logic [FB_LINES-1:0] f1_write;
 
   assign head_d = fb_head_q + pop[FB_AW-1:0];
@@ -329,29 +371,68 @@ module sy_fetch
 
   assign tail = head_d + count_base[FB_AW-1:0];
 
+  // IN-PLACE REFILL
+  // A copy that died at a redirect is read again into its own entry, with
+  // the entry after it when that holds the next line, so that a loop exit
+  // that waits behind the loop buffer finds its lines current.
+  always_comb begin
+    refill_want  = 1'b0;
+    refill_entry = '0;
+    for (int e = int'(FB_LINES) - 1; e >= 0; e--) begin
+      if (fb_dead_q[e] && (FB_AW + 1)'(FB_AW'(e) - fb_head_q) < fb_count_q) begin
+        refill_want  = 1'b1;
+        refill_entry = FB_AW'(e);
+      end
+    end
+    refill_pair = fb_tag_q[refill_entry+FB_AW'(1)] == fb_tag_q[refill_entry] + LINE_AW'(1) &&
+                  (FB_AW + 1)'(refill_entry + FB_AW'(1) - fb_head_q) < fb_count_q;
+  end
+
   // DMA WRITE MARKS
   // A DMA write marks every copy of its line, including one whose data is
-  // still on its way, and only a later fetch into the entry clears the mark.
-  // A loop running on a setup that committed before the write may replay the
-  // old words, so the write marks the line stale only for the other loop. A
-  // setup that leaves PA or commits later takes over every earlier write.
+  // still on its way. A copy read before a taken branch commits serves on
+  // until the branch lands in PA, so that the delay packets keep their
+  // lines, and is dead from then on if it was written. A copy read after the
+  // commit, such as the target, is not. PA reports the landing from a
+  // register, in the cycle in which the target is looked up, to keep its
+  // lookup off this port. Only a later fetch into the entry clears the marks.
+  logic branch_taken;
+
+  assign branch_taken = commit_i.valid && commit_i.br_taken;
+  assign fb_dead = fb_dead_q | (fb_written_q & fb_before_q & {FB_LINES{landed}});
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fb_written_q <= '0;
-      fb_stale_q   <= '0;
+      fb_dead_q    <= '0;
+      fb_before_q  <= '0;
     end else begin
+      if (branch_taken) begin
+        fb_before_q <= '1;
+      end
       for (int unsigned e = 0; e < FB_LINES; e++) begin
         logic hit;
         hit = dma_write && fb_tag_q[e] == dma_line;
         fb_written_q[e] <= fb_written_q[e] || hit;
-        fb_stale_q[e] <= fb_stale_q[e] | ({2{hit}} & ~loop_settled) |
-                         (loop_setup & {2{fb_written_q[e] || hit}});
+        fb_dead_q[e]    <= fb_dead_q[e] || (landed && fb_before_q[e] && (fb_written_q[e] || hit));
       end
       if (fetch_gnt && fetch_to_buffer) begin
         fb_written_q[tail]           <= 1'b0;
         fb_written_q[tail+FB_AW'(1)] <= 1'b0;
-        fb_stale_q[tail]             <= '0;
-        fb_stale_q[tail+FB_AW'(1)]   <= '0;
+        fb_dead_q[tail]              <= 1'b0;
+        fb_dead_q[tail+FB_AW'(1)]    <= 1'b0;
+        fb_before_q[tail]            <= 1'b0;
+        fb_before_q[tail+FB_AW'(1)]  <= 1'b0;
+      end
+      if (fetch_gnt && refill_take) begin
+        fb_written_q[refill_entry] <= 1'b0;
+        fb_dead_q[refill_entry]    <= 1'b0;
+        fb_before_q[refill_entry]  <= 1'b0;
+        if (refill_pair) begin
+          fb_written_q[refill_entry+FB_AW'(1)] <= 1'b0;
+          fb_dead_q[refill_entry+FB_AW'(1)]    <= 1'b0;
+          fb_before_q[refill_entry+FB_AW'(1)]  <= 1'b0;
+        end
       end
     end
   end
@@ -363,7 +444,7 @@ module sy_fetch
       logic [FB_AW-1:0] rel;
       rel = FB_AW'(e) - head_d;
       f1_write[e] = f1_buffer_q && (FB_AW + 1)'(rel) < count_base &&
-                    (FB_AW'(e) == f1_entry_q || FB_AW'(e) == f1_entry_q + FB_AW'(1));
+                    (FB_AW'(e) == f1_entry_q || (f1_pair_q && FB_AW'(e) == f1_entry_q + FB_AW'(1)));
     end
   end
 
@@ -375,17 +456,27 @@ module sy_fetch
       fb_data_valid_q <= '0;
       f1_buffer_q     <= 1'b0;
       f1_entry_q      <= '0;
+      f1_pair_q       <= 1'b0;
     end else begin
       fb_head_q   <= head_d;
       fb_count_q  <= count_base + ((fetch_gnt && fetch_to_buffer) ? (FB_AW + 1)'(2) : '0);
-      f1_buffer_q <= fetch_gnt && fetch_to_buffer;
+      f1_buffer_q <= fetch_gnt && (fetch_to_buffer || refill_take);
       for (int unsigned e = 0; e < FB_LINES; e++) begin
         if (f1_write[e]) begin
           fb_data_valid_q[e] <= 1'b1;
         end
       end
+      if (fetch_gnt && refill_take) begin
+        f1_entry_q                    <= refill_entry;
+        f1_pair_q                     <= refill_pair;
+        fb_data_valid_q[refill_entry] <= 1'b0;
+        if (refill_pair) begin
+          fb_data_valid_q[refill_entry+FB_AW'(1)] <= 1'b0;
+        end
+      end
       if (fetch_gnt && fetch_to_buffer) begin
         f1_entry_q                      <= tail;
+        f1_pair_q                       <= 1'b1;
         fb_tag_q[tail]                  <= fetch_line;
         fb_tag_q[tail+FB_AW'(1)]        <= fetch_line + LINE_AW'(1);
         fb_data_valid_q[tail]           <= 1'b0;
@@ -438,7 +529,7 @@ module sy_fetch
   assign vec_new = vec_req_i &&
                    (vec_addr_i[LINE_SHIFT+:LINE_AW] != vec_addr_q[LINE_SHIFT+:LINE_AW] ||
                     (!vec_pend_q && !f1_vec_q && !vec_have_q));
-  assign vec_issue = fetch_gnt && !fetch_to_buffer;
+  assign vec_issue = fetch_gnt && !fetch_to_buffer && !refill_take;
   assign vec_arrive = f1_vec_q && f1_vec_line_q == vec_addr_q[LINE_SHIFT+:LINE_AW] && !vec_new;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -545,6 +636,9 @@ module sy_fetch
   `SY_ASSERT(vec_grant_bound, vec_lost ##1 vec_lost ##1 vec_lost |=> !vec_lost)
   `SY_ASSERT_NEVER(idle_with_packet, idle_o && pkt_o.valid)
   `SY_ASSERT_NEVER(mark_with_fetch, dma_write && fetch_gnt)
+  `SY_ASSERT_NEVER(refill_with_allocation, refill_take && fetch_to_buffer)
+  `SY_COVER(dead_copy_refilled, fetch_gnt && refill_take)
+  `SY_COVER(moved_boundary_fetched, fetch_gnt && steer_now && !target_now)
 `endif
 
 endmodule

@@ -27,6 +27,7 @@ package sy_pkg;
   localparam int unsigned N_VLS = 2;
   localparam int unsigned LOOP_SLOTS = 32;
   localparam int unsigned LOOP_SLOT_W = 5;
+  localparam int unsigned FLIGHT_W = 3;  // low tag bits that tell apart the packets after PA
   localparam int unsigned DMA_DATA_W = 128;
   localparam int unsigned DMA_STRB_W = DMA_DATA_W / 8;
 
@@ -319,6 +320,27 @@ package sy_pkg;
     logic [1:0]           wr;   // loop counts this packet changed by its own decision
     logic [1:0][XLEN-1:0] cnt;  // the new counts of those loops
   } loop_tag_t;
+
+  // one hardware loop as packet assembly sees it
+  typedef struct packed {
+    logic [XLEN-1:0]        start;
+    logic [XLEN-1:0]        last;     // address of the end packet
+    logic [XLEN-1:0]        count;
+    logic                   known;    // count final, no register-form setup waiting
+    logic [LOOP_SLOT_W-1:0] slot;     // loop-buffer slot of the start packet
+    logic                   fresh;    // the start packet is still ahead, capture will follow
+    logic                   started;  // capture has run since the start packet
+    logic                   body;     // body held in the loop buffer, a hint for F0
+  } fetch_loop_t;
+
+  // capture position of packet assembly before a packet, kept across a halt
+  typedef struct packed {
+    logic [LOOP_SLOT_W:0]        slot;        // capture pointer
+    logic [1:0]                  started;
+    logic [1:0][LOOP_SLOT_W-1:0] start_slot;
+    logic                        suspend;     // the pass records nothing
+    logic                        suspend_n;
+  } fetch_place_t;
 
   typedef struct packed {
     logic                   valid;
