@@ -592,9 +592,10 @@ address and a count. Rules:
 
 - The end packet must be at least 3 packets after the setup packet in
   execution order. A MVC to LC or LE must also come at least 3 packets
-  before the end packet it affects, and a MVC to LS at least 4 packets
-  before it, because the new start address is read in EX1 and reaches the
-  ITCM request a cycle later. The model flags a shorter distance.
+  before the end packet it affects, and a MVC to LS at least 7 packets
+  before it. The new start address is read in EX1 and reaches the ITCM
+  request a cycle later, and that request can wait up to 3 cycles for the
+  bank behind the DMA. The model flags a shorter distance.
 - When the end packet executes with count above 1, the count drops by one and
   the next packet is the start packet, with no bubble. With count 1 or 0 the
   count becomes 0 and execution falls through. A setup writes its count to LC
