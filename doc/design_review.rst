@@ -9,7 +9,7 @@ same way from case 16 on. Every case below was fixed in the architecture or the
 instruction set, or is marked otherwise. The last column names the test or run
 that covers it, or says that none exists yet. Cases 19, 21 and 24 to 31
 concern the DMA release of the loop buffer and the stale marks of the fetch
-buffer, which the ITCM write rule of cases 32 and 33 replaced, and their tests
+buffer, which the ITCM write rule of cases 37 and 38 replaced, and their tests
 now run against that rule.
 
 .. list-table::
@@ -169,7 +169,7 @@ now run against that rule.
    * - 30
      - Proposed change: a DMA release of the loop buffer keeps the capture pointer so that the overflow count runs on. The count follows the packets in the order they run, so a body that branches back inside itself counts a packet twice, and one that skips packets counts too few, with or without a DMA write. A 24-packet body that revisits 22 packets takes the loop-overflow exception without cause.
      - medium
-     - The instruction set now counts slots of a pass in execution order, as the loop buffer does (case 41).
+     - The instruction set now counts slots of a pass in execution order, as the loop buffer does (case 46).
      - ``loop_overflow_revisit``, ``loop_overflow_branch``, ``loop_overflow_dma_gap``, ``loop_overflow_dma_revisit``
    * - 31
      - Proposed change, as case 30: body packets after the release move the pointer but are not captured until the next back-edge. That window outlives the loop it was opened in, so a loop armed again by a move to LC0, or to LE0 and LC0, skips the refetch of a written line.
@@ -255,4 +255,4 @@ now run against that rule.
      - The review of this change also worked sixteen cases without a fault, among them an overlay set up again after a branch, writes into a running inner loop and after LE, a move to LS with an interrupt before the end packet, full vector queues around a move, nested bodies of exactly 32 slots and reset in mid-loop with a DMA burst outstanding.
      - none
      - No fault found.
-     - the tests named in cases 32 to 41
+     - the tests named in cases 37 to 46
