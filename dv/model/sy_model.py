@@ -33,7 +33,7 @@ LAT_SALU, LAT_SLOAD, LAT_VALU, LAT_VMAC, LAT_VLOAD = 1, 3, 2, 4, 4
 BRANCH_DELAY = 3
 LOOP_BUFFER = 32
 LOOP_RULE_DISTANCE = 3
-LS_MOVE_DISTANCE = 4
+LS_MOVE_DISTANCE = 7
 ITCM_WORD = 16         # bytes that a DMA write leaves old or new together
 WRITE_LEAD = 64        # packets by which the data of a DMA write can precede its response
 
@@ -1059,7 +1059,7 @@ class Model:
                                      f'its end packet')
         elif counting and self.loop_ls_at[n] is not None \
                 and self.scalar_count - self.loop_ls_at[n] < LS_MOVE_DISTANCE:
-            self.packet_flags.append(f'MVC to LS{n} fewer than 4 packets before its end packet')
+            self.packet_flags.append(f'MVC to LS{n} fewer than 7 packets before its end packet')
 
     # VECTOR SIDE
     def _vread(self, idx):
