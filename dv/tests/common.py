@@ -406,10 +406,11 @@ def pin_cycles(case_dir):
     return raised
 
 
-def backedge_problems(events, pairs):
+def backedge_problems(events, pairs, untimed=()):
     """Back-edges among the (end, start) address pairs that took a cycle, and the pairs seen.
 
-    A take or an exception between two commits is not a back-edge.
+    A take or an exception between two commits is not a back-edge. The first
+    back-edge of each pair in untimed is seen but not timed.
     """
     problems, seen = [], set()
     previous = None
@@ -417,9 +418,11 @@ def backedge_problems(events, pairs):
         if kind != 'commit':
             previous = None
             continue
-        if previous and (previous[1], pc) in pairs:
-            seen.add((previous[1], pc))
-            if cycle != previous[0] + 1:
+        pair = (previous[1], pc) if previous else None
+        if pair in pairs:
+            timed = pair in seen or pair not in untimed
+            seen.add(pair)
+            if timed and cycle != previous[0] + 1:
                 problems.append(f'back-edge {previous[1]:08x} to {pc:08x} took '
                                 f'{cycle - previous[0] - 1} cycles at cycle {cycle}')
         previous = (cycle, pc)

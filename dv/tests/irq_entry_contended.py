@@ -2,6 +2,7 @@ from dv.model import isa
 from dv.tests.common import NMI_LINE, SCRATCH_V, Case, align, emit, finish, irq_script, \
     line_bytes, nops, pin_cycles, program, sim_lines, trace
 from dv.tests.irq_entry_timing import IRQ_LINE, entry_address
+from dv.tests.loop_ls_move import SHORT
 
 LIMIT = 16        # pin to the handler's first packet in EX1
 SIDE_BUFFER = 9   # latest EX1 cycle of the handler without a shadow, ITCM contention included
@@ -52,7 +53,8 @@ def build(params):
 
     # A move to LS0 or LS1 exactly 4 packets before its end packet sends F0
     # to a new start that lies in neither buffer, which must not delay the
-    # side-buffer read. The loop is armed by moves with its start at the move
+    # side-buffer read. The distance rule asks for 7 packets, so the model
+    # must flag every move. The loop is armed by moves with its start at the move
     # itself, and the new start is the first of FAR_LINES lines of 4-op
     # packets that run in the first pass before the body. The raise comes
     # from one of those packets, so that the level is prioritized from 5
@@ -152,5 +154,5 @@ def build(params):
                             f'moves to LS, expected -3 to 3 at least')
         return problems
 
-    return Case(prog, interrupts=True, sim_check=sim_check,
+    return Case(prog, interrupts=True, sim_check=sim_check, flags=[SHORT],
                 plusargs=[script, rewrite, '+commit_trace', '+ack_check', '+irq_wait_max=3000'])

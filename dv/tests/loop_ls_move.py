@@ -4,10 +4,10 @@ from dv.tests.common import Case, align, backedge_problems, emit, finish, nops, 
 BODY = 16    # one-op packets, so the body covers several fetch lines
 COUNT = 6
 # body packets, first start, start after the move; the move sits in the packet
-# after the first start, and some at the least distance before the end
+# after the first start, from 3 to 14 packets before the end
 MOVES = [(16, 0, 6), (16, 4, 0), (16, 0, 0), (12, 0, 8), (8, 3, 0), (8, 0, 7), (6, 1, 0),
          (5, 0, 3), (5, 0, 4)]
-SHORT = 'fewer than 4 packets before its end packet'
+SHORT = 'fewer than 7 packets before its end packet'
 
 
 def build(params):
@@ -42,7 +42,7 @@ def build(params):
                     else:
                         emit(prog, isa.addi(5 + k % 4, 5 + k % 4, 1))
                 emit(prog, isa.addi(9, 9, 1))
-                if body - first - 2 >= 4:
+                if body - first - 2 >= 7:
                     for start in {first, moved}:
                         edges.append((f'{name}_{body - 1}', f'{name}_{start}'))
 
@@ -76,8 +76,8 @@ def build(params):
 
     labels = prog.labels
 
-    # A move to LS 3 packets before the end breaks the distance rule, which
-    # the model must flag, and its back-edges are not timed. Every other
+    # A move to LS fewer than 7 packets before the end breaks the distance
+    # rule, which the model must flag, and its back-edges are not timed. Every other
     # back-edge, before and after the move, must follow the end with no
     # bubble.
     def sim_check(case_dir, result, params):

@@ -1,6 +1,7 @@
 from dv.model import isa
 from dv.tests.common import SCRATCH_V, Case, align, emit, finish, itcm_rewrite_arg, line_bytes, \
-    nops, program, sim_lines, trace, zero_backedge_arg
+    nops, program, sim_lines, trace
+from dv.tests.loop_ls_move import SHORT
 
 FAR_LINES = 9        # lines between the new start and the move, more than the fetch buffer holds
 LEADS = range(13)    # commits from the start of the write to the move
@@ -18,7 +19,9 @@ def build(params):
     # but with no interrupt. The DMA writes spare lines of both ITCM banks,
     # starting from a commit that sweeps from the move to 12 packets before
     # it, so that its beats meet the fetch of the new start in some blocks.
-    # The back-edge to the new start must take no cycle.
+    # The fetch can wait 3 cycles for the bank, which is why the distance
+    # rule asks for 7 packets. The model must flag every move, and the
+    # back-edge to the new start is not timed.
     far = [isa.addi(9, 9, 1), isa.nop(), isa.vbcst(SCRATCH_V, 0, 'i32')]
     far.append(isa.addi(11, 11, 1) if params['n_salu'] > 1 else isa.ld(10, 12, 0))
     emit(prog, isa.movk(12, 0x2000))
@@ -55,8 +58,6 @@ def build(params):
 
     labels = prog.labels
     rewrite = itcm_rewrite_arg((trigger, 1, SPARE, SPARE_LINES * line) for _, trigger in blocks)
-    backedges = zero_backedge_arg([(labels[f'{name}_end'], labels[f'{name}_far'])
-                                   for name, _ in blocks])
 
     def sim_check(case_dir, result, params):
         problems = []
@@ -76,4 +77,4 @@ def build(params):
             problems.append('no ITCM write ran in the cycle after a move to LS')
         return problems
 
-    return Case(prog, sim_check=sim_check, plusargs=[rewrite, backedges, '+commit_trace'])
+    return Case(prog, sim_check=sim_check, plusargs=[rewrite, '+commit_trace'], flags=[SHORT])

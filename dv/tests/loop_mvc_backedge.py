@@ -1,7 +1,8 @@
 from dv.model import isa
-from dv.tests.common import Case, address_list, align, emit, finish, line_bytes, nops, program, \
-    trace
+from dv.tests.common import Case, address_list, align, backedge_problems, emit, finish, line_bytes, \
+    nops, program, trace
 from dv.tests.loop_exit_refetch import exit_packet, exit_problems
+from dv.tests.loop_ls_move import SHORT
 
 MOVED = [(5, 0, 6), (6, 1, 7), (9, 2, 5), (12, 3, 4)]  # body packets, pad, count
 
@@ -16,7 +17,9 @@ def build(params):
     emit(prog, isa.sync(1 << 14))
 
     # A loop set up by MVC alone, as a handler restores one, with the moves
-    # ahead of the body.
+    # ahead of the body. The move to LS0 is 6 packets before the end, short
+    # of the 7 that the distance rule asks for, so the model must flag it and
+    # the first back-edge is not timed.
     emit(prog, isa.movk(20, 7))
     emit(prog, isa.Ref(lambda address, labels: isa.movk(21, labels['restored']), 'movk'))
     emit(prog, isa.Ref(lambda address, labels: isa.movk(22, labels['restored_end']), 'movk'))
@@ -29,7 +32,6 @@ def build(params):
         if k == 2:
             prog.label('restored_end')
         emit(prog, isa.addi(5 + k, 5 + k, 1))
-    edges.append(('restored_end', 'restored'))
     exit_packet(prog, exits, 'restored', 2)
 
     # Every pass moves LE0 to a packet that never runs and back, at least 3
@@ -59,7 +61,13 @@ def build(params):
     labels = prog.labels
 
     def sim_check(case_dir, result, params):
-        problems, measured = exit_problems(trace(case_dir), labels, exits)
+        events = trace(case_dir)
+        restored = (labels['restored_end'], labels['restored'])
+        problems, seen = backedge_problems(events, {restored}, {restored})
+        if restored not in seen:
+            problems.append('the restored loop never took its back-edge')
+        measured_problems, measured = exit_problems(events, labels, exits)
+        problems += measured_problems
         missing = [name for _, name in exits if name not in measured]
         if missing:
             problems.append(f'exits not measured: {" ".join(missing)}')
@@ -67,4 +75,4 @@ def build(params):
 
     edges_arg = address_list('zero_backedge', *[(labels[end], labels[start])
                                                 for end, start in edges])
-    return Case(prog, sim_check=sim_check, plusargs=[edges_arg, '+commit_trace'])
+    return Case(prog, sim_check=sim_check, plusargs=[edges_arg, '+commit_trace'], flags=[SHORT])

@@ -1,11 +1,12 @@
 from dv.model import isa
 from dv.tests.common import Case, const, emit, expect_words, finish, program
+from dv.tests.loop_ls_move import SHORT
 
 LOG = 0x3000
 COUNT = 5
 BODY = 8      # packets b0 to b7 after the setup
 END = 6       # b6 ends the loop as set up
-MOVE_AT = 2   # b2 holds the guarded MVC
+MOVE_AT = 2   # b2 holds the guarded MVC, 4 packets before the end, short for LS
 CHANGES = [('le0', 5), ('lc0', 2), ('ls0', 3), ('le0', 7)]
 
 
@@ -71,4 +72,4 @@ def build(params):
     def check(dtcm, params):
         return expect_words(dtcm, LOG, expected, 'packet counts')
 
-    return Case(prog, check=check)
+    return Case(prog, check=check, flags=[SHORT])
