@@ -224,8 +224,8 @@ now run against that rule.
    * - 41
      - Proposed change: a move to LS 3 packets before the end needs its register value at the ITCM request in the cycle it is read, the path declined for BR at 425 MHz, so the back-edge costs a cycle when the new start is in neither buffer.
      - medium
-     - A move to LS must come 4 packets before the end packet, and the model flags a shorter distance. F0 fetches the new start a cycle after the commit, below the side-buffer read.
-     - ``loop_ls_move`` (3 packets, flagged), ``loop_ls_move_far``, ``irq_entry_contended``, ``loop_ls_move_contended`` (listed as a known issue: a DMA turn at the ITCM delays the fetch of a start in neither buffer)
+     - A move to LS must come 4 packets before the end packet (7 since case 48), and the model flags a shorter distance. F0 fetches the new start a cycle after the commit, below the side-buffer read.
+     - ``loop_ls_move`` (3 packets, flagged), ``loop_ls_move_far``, ``irq_entry_contended``, ``loop_ls_move_contended`` (see case 48)
    * - 42
      - Proposed change: keeping the loop buffer across a move to an earlier LE after a branch landed in the body brings back the exit wait of case 20.
      - medium
@@ -256,3 +256,8 @@ now run against that rule.
      - none
      - No fault found.
      - the tests named in cases 37 to 46
+   * - 48
+     - Found after case 41 was built: a move to LS 4 packets before the end sends F0 to a start in neither buffer while the DMA holds its turn on the ITCM bank. The fetch waits its turn (up to 3 cycles), and the first back-edge loses those cycles. Giving the fetch priority would break the DMA's proved wait of 2 cycles.
+     - medium
+     - A move to LS must come 7 packets before the end packet it affects (4 plus the fetch's wait of 3 cycles), and the model flags a shorter distance. The arbiter is unchanged.
+     - ``loop_ls_move_seven`` (moves to LS0 and LS1 at 7 packets, the new start in the loop buffer, ahead of the old start and in neither buffer, with and without DMA writes on the ITCM banks, every back-edge timed), ``loop_ls_move_contended`` and ``loop_ls_move_far`` (shorter moves, flagged)

@@ -89,6 +89,155 @@ Two slacks are given for every run:
   and port buffers. Synthesis trades all time beyond it for area, so a met run
   shows a few ps here.
 
+Current RTL
+~~~~~~~~~~~
+
+``make synth SYNTH_THREADS=3`` ran all 21 runs on ``1a3f6c5`` in 9 min 45 s,
+beside simulations. The RTL has not changed since. Every run meets
+the estimate of the layout, both whole builds included. By the ideal clock
+the two whole builds and five large units miss (``sy_fetch``, ``sy_dispatch``,
+``sy_vissue``, ``sy_vlsu`` and ``sy_dtcm``), with the worst paths named
+below. The small build now misses from the fetch-buffer head into the loop
+state of packet assembly, and the large build inside the loop unit, from the
+capture slot to the suspend flag of a pass that records nothing. The older
+runs in the rest of this section are kept for the history of each path.
+
+.. list-table:: ``make synth`` on ``1a3f6c5``, whose RTL is that of the current tree
+   :header-rows: 1
+
+   * - Run
+     - Slack (ps)
+     - Estimate (ps)
+     - Cells
+     - Worst path by the ideal clock
+
+   * - small ``sy_dsp``
+     - -264.7
+     - 47.3
+     - 166,785
+     - ``u_fetch.fb_head_q[0]`` to ``u_fetch.u_pa.u_loop.u_state.loop_q[51]``
+
+   * - large ``sy_dsp``
+     - -387.0
+     - 81.7
+     - 1,170,455
+     - ``u_fetch.u_pa.u_loop.slot_q[0]`` to ``u_fetch.u_pa.u_loop.suspend_n_q``
+
+   * - large ``sy_fetch``
+     - -221.3
+     - 41.5
+     - 65,601
+     - ``commit_i[135]`` to ``u_pa.u_loop.u_state.saved_q[0]``
+
+   * - large ``sy_dispatch``
+     - -71.7
+     - 10.0
+     - 15,617
+     - ``pkt_i[185]`` to ``ex_pkt_q[1203]``
+
+   * - large ``sy_scalar_rf``
+     - 233.2
+     - 8.0
+     - 16,250
+     - ``rd_sel_i[1]`` to ``rd_data_o[13]``
+
+   * - large ``sy_pred_rf``
+     - 1532.3
+     - 1451.8
+     - 49
+     - ``wr_i[24]`` to ``preds_q[0]``
+
+   * - large ``sy_salu``
+     - 41.2
+     - 4.7
+     - 1,618
+     - ``op_i[57]`` to ``res_o[27]``
+
+   * - large ``sy_branch``
+     - 369.0
+     - 269.0
+     - 1,489
+     - ``op_i[17]`` to ``commit_o[69]``
+
+   * - large ``sy_sls``
+     - 111.1
+     - 14.2
+     - 1,593
+     - ``op_i[4]`` to ``eaddr_o[31]``
+
+   * - large ``sy_vcap``
+     - 60.6
+     - 2.0
+     - 1,063
+     - ``vmac_i[6]`` to ``entry_o[290]``
+
+   * - large ``sy_ctrl``
+     - 41.4
+     - 26.3
+     - 2,740
+     - ``cycle_q[0]`` to ``cycle_q[63]``
+
+   * - large ``sy_vq``
+     - 868.9
+     - 313.7
+     - 24,020
+     - ``rd_ptr_q[2]`` to ``head_o[363]``
+
+   * - large ``sy_vissue``
+     - -207.0
+     - 0.4
+     - 565,730
+     - ``u_vmac.v1_x1_q[999]`` to ``u_vmac.v2_high1_q[1473]``
+
+   * - large ``sy_valu``
+     - 52.7
+     - 27.2
+     - 40,418
+     - ``ctrl_i[22]`` to ``result_o[869]``
+
+   * - large ``sy_vperm``
+     - 41.1
+     - 23.5
+     - 100,052
+     - ``body_i[5]`` to ``result_o[843]``
+
+   * - large ``sy_vmac``
+     - 74.0
+     - 37.1
+     - 251,209
+     - ``v1_y1_q[418]`` to ``v2_low1_q[674]``
+
+   * - large ``sy_vlsu``
+     - -65.1
+     - 14.0
+     - 458,589
+     - ``u_expand.pos_q[0][5]`` to ``eng_sel_q[29]``
+
+   * - large ``sy_dtcm``
+     - -99.2
+     - 31.9
+     - 25,435
+     - ``dma_rd_req_i[2]`` to ``g_bank[12].u_bank.u_ram.g_macros.g_rows.row_q[0]``
+
+   * - large ``sy_dma_slave``
+     - 175.2
+     - 106.8
+     - 5,882
+     - ``itcm_gnt_i`` to ``wr_ax_q[19]``
+
+   * - large ``sy_vissue_stage``
+     - 363.1
+     - 120.6
+     - 19,830
+     - ``head_i[408]`` to ``valu_va_o[0]``
+
+   * - large ``sy_vissue_rf``
+     - 256.8
+     - 4.1
+     - 134,875
+     - ``vls_vs_i[0]`` to ``vls_vs_data_o[579]``
+
+
 .. list-table:: Whole builds, ``make synth`` on ``fa06861`` (runs of ``build/synth/small/sy_dsp`` and ``build/synth/large/sy_dsp``)
    :header-rows: 1
 
