@@ -595,7 +595,9 @@ address and a count. Rules:
   before the end packet it affects, and a MVC to LS at least 7 packets
   before it. The new start address is read in EX1 and reaches the ITCM
   request a cycle later, and that request can wait up to 3 cycles for the
-  bank behind the DMA. The model flags a shorter distance.
+  bank behind the DMA. A return (RETI, RETN or RETE) between the move and
+  the end packet lifts this rule, because the return reloads fetch from the
+  committed loop registers. The model flags a shorter distance.
 - When the end packet executes with count above 1, the count drops by one and
   the next packet is the start packet, with no bubble. With count 1 or 0 the
   count becomes 0 and execution falls through. A setup writes its count to LC
