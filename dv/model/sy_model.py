@@ -1025,6 +1025,10 @@ class Model:
             if returns:
                 self._return(returns)
 
+                # The return reloads fetch from the committed loop registers,
+                # which lifts the distance rule of an earlier move to LS.
+                self.loop_ls_at = [None, None]
+
         if setup is not None:
             n, count, start, end = setup
             lc, ls, le = LOOP_REGS[n]

@@ -19,6 +19,12 @@ def same_packet_vector(reverse):
             [isa.vmac(0, 2, 2, ow=True)], last[::-1] if reverse else last]
 
 
+def ls_move_before_end(between):
+    # Move to LS0 5 packets before the end, and a return landing on the end
+    return [[isa.loopi(0, 9, 0, 1)], [isa.movk(2, 36)], [isa.mvc_to('irp', 2)], [isa.movk(1, 36)],
+            [isa.mvc_to('ls0', 1)], [between], [isa.nop()], [isa.nop()], [isa.nop()]]
+
+
 def flag_cases():
     return [
         _case('scalar_shadow', [[isa.ld(2, 0, 0)], [isa.add(3, 2, 2)]],
@@ -58,6 +64,9 @@ def flag_cases():
               [[isa.loopi(0, 5, 0, 1)], [isa.movk(1, 2)], [isa.nop()], [isa.mvc_to('lc0', 1)],
                [isa.nop()], [isa.nop()]],
               ['MVC to a LOOP0 register fewer than 3 packets']),
+        _case('ls_move_too_close', ls_move_before_end(isa.nop()),
+              ['MVC to LS0 fewer than 7 packets before its end packet']),
+        _case('ls_move_before_return', ls_move_before_end(isa.reti()), []),
         _case('loop_count_zero_end_too_close', [[isa.loopi(0, 2, 0, 0)], [isa.nop()], [isa.nop()]],
               ['LOOP0 end packet fewer than 3 packets after its setup']),
         _case('same_packet_scalar_read', [[isa.movk(1, 4)], [isa.ld(1, 0, 0), isa.addi(2, 1, 1)],
