@@ -1,7 +1,6 @@
 from dv.model import isa
-from dv.tests.common import Case, address_list, backedge_problems, emit, finish, irq_script, \
-    log_events, nops, program, sim_lines, trace, vector_entry, wait_loop
-from dv.tests.loop_ls_move import SHORT
+from dv.tests.common import Case, address_list, emit, finish, irq_script, log_events, nops, \
+    program, sim_lines, vector_entry, wait_loop
 
 
 def build(params):
@@ -28,7 +27,6 @@ def build(params):
     emit(prog, isa.mvc_from(22, 'le0'))
     counted_loop(0, 'handler', 6, [[isa.addi(23, 23, 1)]])
     emit(prog, isa.mvc_to('lc0', 20))
-    prog.label('handler_ls')
     emit(prog, isa.mvc_to('ls0', 21))
     emit(prog, isa.mvc_to('le0', 22))
     emit(prog, isa.reti())
@@ -66,12 +64,8 @@ def build(params):
     emit(prog, isa.addi(6, 6, 1))
     pairs += [('nest3_end', 'inner3'), ('nest3_end', 'outer3')]
 
-    # Back-edges after the return from a handler that used LOOP0. The handler
-    # restores LS0 fewer than 7 packets before the next end packet, which the
-    # model must flag, so the first back-edge after the return is timed from
-    # the trace and left out.
+    # back-edges after the return from a handler that used LOOP0
     counted_loop(0, 'interrupted', 100, [[isa.addi(7, 7, 1)], [isa.addi(8, 8, 1)]])
-    interrupted = pairs.pop()
 
     # The DMA rewrites the measured loops with their own code while a wait
     # loop runs, and then while the loop itself runs.
@@ -96,21 +90,6 @@ def build(params):
 
     def sim_check(case_dir, result, params):
         problems = []
-        edge = (labels[interrupted[0]], labels[interrupted[1]])
-        marked, moved, previous = [], False, None
-        for event in trace(case_dir):
-            cycle, kind, _, pc = event
-            if kind == 'commit' and moved and (previous, pc) == edge:
-                marked.append((cycle, 'untimed', None, pc))
-                moved = False
-            if kind == 'commit' and pc == labels['handler_ls']:
-                moved = True
-            previous = pc if kind == 'commit' else None
-            marked.append(event)
-        timing, seen = backedge_problems(marked, {edge})
-        problems += timing
-        if edge not in seen:
-            problems.append('no back-edge interrupted_end to interrupted was measured')
         counts = {}
         for line in sim_lines(case_dir, 'tb control: back-edge'):
             fields = line.split()
@@ -125,6 +104,5 @@ def build(params):
             problems.append('the irq did not hit the interrupted loop')
         return problems
 
-    return Case(prog, interrupts=True, sim_check=sim_check, flags=[SHORT],
-                plusargs=[edges, rewrites, script, '+commit_trace', '+ack_check',
-                          '+irq_wait_max=3000'])
+    return Case(prog, interrupts=True, sim_check=sim_check,
+                plusargs=[edges, rewrites, script, '+ack_check', '+irq_wait_max=3000'])

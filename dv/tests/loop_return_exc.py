@@ -1,7 +1,6 @@
 from dv.model import isa
 from dv.tests.common import EXC_ENTRY, Case, align, backedge_problems, const, emit, finish, nops, \
     program, read_words, trace, vector_entry
-from dv.tests.loop_ls_move import SHORT
 
 LOG = 0x3000
 MISALIGNED_ADDRESS = 0x502
@@ -100,7 +99,6 @@ def build(params):
     prog.label('handler_loop_end')
     emit(prog, isa.addi(27, 27, 1))
     emit(prog, isa.mvc_to('lc0', 21))
-    prog.label('handler_ls')
     emit(prog, isa.mvc_to('ls0', 24))
     emit(prog, isa.mvc_to('le0', 25))
     emit(prog, isa.rete())
@@ -173,28 +171,13 @@ def build(params):
                 problems.append(f'{name}: EBD {owed}')
         return problems
 
-    # The handler restores LS0 fewer than 7 packets before the next inner end
-    # packet, which the model must flag. A marker ahead of the first back-edge
-    # after each return keeps that back-edge untimed when it is an inner one.
     def sim_check(case_dir, result, params):
         events = trace(case_dir)
         pairs = {(labels[end], labels[start]) for end, start in edges}
-        inner = {(labels[f'{case[0]}_inner_end'], labels[f'{case[0]}_inner']) for case in CASES}
-        marked, moved, previous = [], False, None
-        for event in events:
-            cycle, kind, _, pc = event
-            if kind == 'commit' and moved and (previous, pc) in pairs:
-                if (previous, pc) in inner:
-                    marked.append((cycle, 'untimed', None, pc))
-                moved = False
-            if kind == 'commit' and pc == labels['handler_ls']:
-                moved = True
-            previous = pc if kind == 'commit' else None
-            marked.append(event)
-        problems, taken = backedge_problems(marked, pairs)
+        problems, taken = backedge_problems(events, pairs)
         faults = [pc for _, kind, _, pc in events if kind == 'exception']
         if len(faults) != len(CASES):
             problems.append(f'{len(faults)} exceptions for {len(CASES)} cases')
         return problems[:12]
 
-    return Case(prog, check=check, sim_check=sim_check, plusargs=['+commit_trace'], flags=[SHORT])
+    return Case(prog, check=check, sim_check=sim_check, plusargs=['+commit_trace'])
