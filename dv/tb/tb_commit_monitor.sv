@@ -12,6 +12,7 @@ module tb_commit_monitor
   import sy_pkg::*;
   import sy_axi_pkg::*;
 #(
+  parameter int unsigned ISSUE_W     = 4,
   parameter int unsigned VLEN        = 128,
   parameter int unsigned ITCM_BYTES  = 32768,
   parameter int unsigned DTCM_BANKS  = 8,
@@ -28,7 +29,6 @@ module tb_commit_monitor
   localparam int unsigned ACC_W = (VLEN / LANE_W) * ACC_LANE_W;
   localparam int unsigned BANK_BYTES = DTCM_BANK_W / 8;
   localparam int unsigned VREG_PORTS = 4;
-  localparam int unsigned OP_SLOTS = $size(dut.trc_commit_ops);
 
   // line order inside one packet
   typedef enum logic [3:0] {
@@ -182,7 +182,7 @@ module tb_commit_monitor
   function automatic string ops_text(input int packet);
     string text;
     text = $sformatf("%0d O", packet);
-    for (int slot = 0; slot < OP_SLOTS; slot++) begin
+    for (int slot = 0; slot < ISSUE_W; slot++) begin
       logic [31:0] op;
       op = dut.trc_commit_ops[slot];
       if ($isunknown(op)) begin

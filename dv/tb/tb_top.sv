@@ -90,6 +90,7 @@ module tb_top
   );
 
   tb_commit_monitor #(
+    .ISSUE_W    (ISSUE_W),
     .VLEN       (VLEN),
     .ITCM_BYTES (ITCM_BYTES),
     .DTCM_BANKS (DTCM_BANKS),
