@@ -169,7 +169,7 @@ now run against that rule.
    * - 30
      - Proposed change: a DMA release of the loop buffer keeps the capture pointer so that the overflow count runs on. The count follows the packets in the order they run, so a body that branches back inside itself counts a packet twice, and one that skips packets counts too few, with or without a DMA write. A 24-packet body that revisits 22 packets takes the loop-overflow exception without cause.
      - medium
-     - The instruction set now counts slots of a pass in execution order, as the loop buffer does (case 46).
+     - The instruction set now counts slots of a pass in execution order, as the loop buffer does (case 46). A count of distinct packets would need every packet compared with the 32 held addresses in packet assembly, whose path is already the worst of the small build, while the buffer records a trace and checks only the slot it reads. For a body with no taken branch inside it, the usual form of a hardware loop, both counts give its packet count, and a body that branches inside itself replays correctly because each slot is checked against the pc and a mismatch reads from fetch.
      - ``loop_overflow_revisit``, ``loop_overflow_branch``, ``loop_overflow_dma_gap``, ``loop_overflow_dma_revisit``
    * - 31
      - Proposed change, as case 30: body packets after the release move the pointer but are not captured until the next back-edge. That window outlives the loop it was opened in, so a loop armed again by a move to LC0, or to LE0 and LC0, skips the refetch of a written line.
