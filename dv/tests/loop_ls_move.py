@@ -10,6 +10,30 @@ MOVES = [(16, 0, 6), (16, 4, 0), (16, 0, 0), (12, 0, 8), (8, 3, 0), (8, 0, 7), (
 SHORT = 'fewer than 7 packets before its end packet'
 
 
+def single_block(prog, name, n, body, first, moved, pad, count=COUNT):
+    """One loop of `body` packets from `first` whose start moves to packet
+    `moved` in its second pass, by a move to LS in the packet after the first
+    start."""
+    emit(prog, isa.movk(24, 0))
+    emit(prog, isa.Ref(lambda address, labels, name=name, moved=moved:
+                       isa.movk(25, labels[f'{name}_{moved}']), f'movk {name}'))
+    align(prog)
+    nops(prog, pad)
+    emit(prog, isa.loopi(n, f'{name}_{first}', f'{name}_{body - 1}', count))
+    nops(prog, 2)
+    for k in range(body):
+        prog.label(f'{name}_{k}')
+        if k == first:
+            emit(prog, isa.cmpi(1, 24, 1, 'eq'))
+        elif k == first + 1:
+            emit(prog, isa.mvc_to(f'ls{n}', 25, g=('p', 1)))
+        elif k == body - 1:
+            emit(prog, isa.addi(24, 24, 1))
+        else:
+            emit(prog, isa.addi(5 + k % 4, 5 + k % 4, 1))
+    emit(prog, isa.addi(9, 9, 1))
+
+
 def build(params):
     prog = program(params)
     edges = []  # (end label, start label)
@@ -24,24 +48,7 @@ def build(params):
         for body, first, moved in MOVES:
             for pad in (0, 1, 3):
                 name = f'single{n}_{body}_{first}_{moved}_{pad}'
-                emit(prog, isa.movk(24, 0))
-                emit(prog, isa.Ref(lambda address, labels, name=name, moved=moved:
-                                   isa.movk(25, labels[f'{name}_{moved}']), f'movk {name}'))
-                align(prog)
-                nops(prog, pad)
-                emit(prog, isa.loopi(n, f'{name}_{first}', f'{name}_{body - 1}', COUNT))
-                nops(prog, 2)
-                for k in range(body):
-                    prog.label(f'{name}_{k}')
-                    if k == first:
-                        emit(prog, isa.cmpi(1, 24, 1, 'eq'))
-                    elif k == first + 1:
-                        emit(prog, isa.mvc_to(f'ls{n}', 25, g=('p', 1)))
-                    elif k == body - 1:
-                        emit(prog, isa.addi(24, 24, 1))
-                    else:
-                        emit(prog, isa.addi(5 + k % 4, 5 + k % 4, 1))
-                emit(prog, isa.addi(9, 9, 1))
+                single_block(prog, name, n, body, first, moved, pad)
                 if body - first - 2 >= 7:
                     for start in {first, moved}:
                         edges.append((f'{name}_{body - 1}', f'{name}_{start}'))

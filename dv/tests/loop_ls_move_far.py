@@ -1,6 +1,5 @@
-from dv.model import isa
-from dv.tests.common import Case, align, backedge_problems, emit, finish, nops, program, trace
-from dv.tests.loop_ls_move import SHORT
+from dv.tests.common import Case, backedge_problems, finish, program, trace
+from dv.tests.loop_ls_move import SHORT, single_block
 
 COUNT = 6
 # body packets, first start, start after the move, with the move 4 packets before the end
@@ -22,24 +21,7 @@ def build(params):
         for body, first, moved in MOVES:
             for pad in (0, 1, 3):
                 name = f'far{n}_{body}_{first}_{moved}_{pad}'
-                emit(prog, isa.movk(24, 0))
-                emit(prog, isa.Ref(lambda address, labels, name=name, moved=moved:
-                                   isa.movk(25, labels[f'{name}_{moved}']), f'movk {name}'))
-                align(prog)
-                nops(prog, pad)
-                emit(prog, isa.loopi(n, f'{name}_{first}', f'{name}_{body - 1}', COUNT))
-                nops(prog, 2)
-                for k in range(body):
-                    prog.label(f'{name}_{k}')
-                    if k == first:
-                        emit(prog, isa.cmpi(1, 24, 1, 'eq'))
-                    elif k == first + 1:
-                        emit(prog, isa.mvc_to(f'ls{n}', 25, g=('p', 1)))
-                    elif k == body - 1:
-                        emit(prog, isa.addi(24, 24, 1))
-                    else:
-                        emit(prog, isa.addi(5 + k % 4, 5 + k % 4, 1))
-                emit(prog, isa.addi(9, 9, 1))
+                single_block(prog, name, n, body, first, moved, pad, COUNT)
                 for start in {first, moved}:
                     edges.append((f'{name}_{body - 1}', f'{name}_{start}'))
                 moves.append((f'{name}_{body - 1}', f'{name}_{moved}'))
