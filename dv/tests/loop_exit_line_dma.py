@@ -1,7 +1,7 @@
 from dv.model import isa
-from dv.tests.common import Case, align, emit, finish, itcm_old_arg, itcm_rewrite_arg, line_bytes, \
-    loop_pairs, nops, program, zero_backedge_arg
-from dv.tests.loop_overlay_rearm import NEW_STEP, OLD_STEP, RUN_REG, written_problems
+from dv.tests.common import align, emit, finish, itcm_rewrite_arg, line_bytes, loop_pairs, nops, \
+    program
+from dv.tests.loop_overlay_rearm import NEW_STEP, OLD_STEP, RUN_REG, written_case
 
 BODY = 6
 COUNT = 12
@@ -65,13 +65,7 @@ def build(params):
     finish(prog)
 
     labels = prog.labels
-    old = itcm_old_arg((labels[label], word) for label, word in olds)
     rewrite = itcm_rewrite_arg((labels[trigger], seen, low, 2 * line)
                                for trigger, seen, low in rewrites)
     pairs = loop_pairs(prog, params) + [(labels[end], labels[after]) for end, after in exits]
-
-    def sim_check(case_dir, result, params):
-        return written_problems(case_dir, labels, blocks)
-
-    return Case(prog, sim_check=sim_check,
-                plusargs=[old, rewrite, zero_backedge_arg(pairs), '+commit_trace'])
+    return written_case(prog, olds, rewrite, pairs, blocks)

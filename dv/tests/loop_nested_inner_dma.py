@@ -1,7 +1,7 @@
 from dv.model import isa
-from dv.tests.common import Case, align, emit, finish, itcm_old_arg, itcm_rewrite_arg, line_bytes, \
-    loop_pairs, nops, program, zero_backedge_arg
-from dv.tests.loop_overlay_rearm import NEW_STEP, OLD_STEP, RUN_REG, written_problems
+from dv.tests.common import align, emit, finish, itcm_rewrite_arg, line_bytes, loop_pairs, nops, \
+    program
+from dv.tests.loop_overlay_rearm import NEW_STEP, OLD_STEP, RUN_REG, written_case
 
 HEAD, INNER, TAIL = 5, 6, 3   # outer packets before the inner start, inner body, outer tail
 OUTER_COUNT, INNER_COUNT = 3, 4
@@ -64,13 +64,6 @@ def build(params):
     finish(prog)
 
     labels = prog.labels
-    old = itcm_old_arg((labels[label], word) for label, word in olds)
     rewrite = itcm_rewrite_arg((labels[trigger], seen, labels[target] // line * line, line)
                                for trigger, seen, target in rewrites)
-
-    def sim_check(case_dir, result, params):
-        return written_problems(case_dir, labels, blocks)
-
-    return Case(prog, sim_check=sim_check,
-                plusargs=[old, rewrite, zero_backedge_arg(loop_pairs(prog, params)),
-                          '+commit_trace'])
+    return written_case(prog, olds, rewrite, loop_pairs(prog, params), blocks)

@@ -29,6 +29,20 @@ def written_problems(case_dir, labels, blocks):
     return problems
 
 
+def written_case(prog, olds, rewrite, pairs, blocks):
+    """The case of a test whose blocks each branch back after the DMA wrote
+    their lines, with the old words loaded, every pair of `pairs` timed at no
+    cycle, and the write of each block checked to respond before its branch."""
+    labels = prog.labels
+    old = itcm_old_arg((labels[label], word) for label, word in olds)
+
+    def sim_check(case_dir, result, params):
+        return written_problems(case_dir, labels, blocks)
+
+    return Case(prog, sim_check=sim_check,
+                plusargs=[old, rewrite, zero_backedge_arg(pairs), '+commit_trace'])
+
+
 def build(params):
     prog = program(params)
     line = line_bytes(params)
@@ -76,12 +90,5 @@ def build(params):
     finish(prog)
 
     labels = prog.labels
-    old = itcm_old_arg((labels[label], word) for label, word in olds)
     rewrite = itcm_rewrite_arg((labels[trigger], 1, low, size) for trigger, low, size in rewrites)
-
-    def sim_check(case_dir, result, params):
-        return written_problems(case_dir, labels, blocks)
-
-    return Case(prog, sim_check=sim_check,
-                plusargs=[old, rewrite, zero_backedge_arg(loop_pairs(prog, params)),
-                          '+commit_trace'])
+    return written_case(prog, olds, rewrite, loop_pairs(prog, params), blocks)
