@@ -68,6 +68,11 @@ One SDC, ``syn/sy_dsp.sdc``, serves synthesis and layout of every block.
   a unit laid out alone, ``rst_ni`` is the synchronized reset and is timed
   from the clock tree on like any other input.
 
+- At the top, ``irq_i`` and ``nmi_i`` are false paths. They may come from any
+  clock domain and reach only the first stage of their two-flop synchronizer,
+  whose second stage absorbs a metastable sample. In a unit laid out alone the
+  same ports carry the synchronized levels and keep the port budget.
+
 There are no multicycle paths and no other false paths.
 
 Synthesis

@@ -56,3 +56,13 @@ if {[llength $trace_ports] > 0} {
 # where rst_ni is the synchronized reset, the one on rst_ni as well.
 set_false_path -from [get_ports rst_ni]
 set_false_path -to [all_registers -async_pins]
+
+# ASYNCHRONOUS INPUTS
+# At the top, irq_i and nmi_i may come from any clock domain and reach only
+# the first stage of their two-flop synchronizer, whose second stage absorbs
+# a metastable sample, so the path into that stage is not timed. In a unit the
+# same ports carry the synchronized levels and keep the port budget.
+set async_inputs [get_ports -quiet {irq_i[*] nmi_i}]
+if {[llength $async_inputs] > 0 && [llength [get_cells -quiet u_irq_sync*]] > 0} {
+  set_false_path -from $async_inputs
+}
