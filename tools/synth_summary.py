@@ -12,6 +12,7 @@ RESULT_LINE = re.compile(r"^(cells|registers|area|worst slack)\s+(\S+)\s*$")
 ENDPOINT_LINE = re.compile(r"^Endpoint (\S+), slack (-?[\d.]+)")
 STARTPOINT_LINE = re.compile(r"^Startpoint ([^\s,]+)")
 ESTIMATE_LINE = re.compile(r"^Path from (\S+) to (\S+): .*slack (-?[\d.]+)\s*$")
+SYNC_ENDPOINT_LINE = re.compile(r"^Endpoint u_irq_sync\.\S+, slack \S+, from (irq_i|nmi_i)\b")
 
 
 def parse_results(run):
@@ -60,6 +61,14 @@ def parse_estimate(run):
     return worst
 
 
+# The interrupt pins are asynchronous at the top, so no endpoint of their
+# synchronizer may be timed from them.
+def check_async_inputs(run):
+    timed = [line for line in read_lines(run / "endpoints.rpt") if SYNC_ENDPOINT_LINE.match(line)]
+    if timed:
+        raise ReportError(f"{len(timed)} synchronizer endpoints timed from irq_i or nmi_i: {timed[0]}")
+
+
 def parse_macros(run):
     lines = read_lines(run / "cells.rpt")
     if not any(line.strip().endswith(" cells") for line in lines):
@@ -85,6 +94,7 @@ def parse_run(run, row):
     row["start"], row["end"] = parse_timing(run)
     row["estimate_start"], row["estimate_end"], row["estimate"] = parse_estimate(run)
     row["macros"] = parse_macros(run)
+    check_async_inputs(run)
     row["status"] = "met" if min(row["slack"], row["estimate"]) >= 0 else "MISSED"
 
 
