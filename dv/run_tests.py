@@ -184,14 +184,17 @@ def loaded_itcm(image, plusargs):
 
 
 def itcm_trace(log_path, image):
-    """The ITCM writes, the halts and the op words of the testbench's log. A
-    write puts the image's own bytes back, so its data comes from the image."""
+    """The ITCM writes, the halts, the op words and the register writes of the
+    testbench's log. A write puts the image's own bytes back, so its data comes
+    from the image."""
     trace = sy_model.ItcmTrace()
     if log_path.is_file():
         for line in log_path.read_text().splitlines():
             fields = line.split()
             if len(fields) >= 3 and fields[1] == 'O':
                 trace.ops[int(fields[0])] = tuple(int(word, 16) for word in fields[2:])
+            elif len(fields) == 4 and fields[1] == 'R':
+                trace.registers[(int(fields[0]), int(fields[2]))] = int(fields[3], 16)
             elif len(fields) == 4 and fields[1] == 'W':
                 address, size = int(fields[2], 16), int(fields[3])
                 trace.events.setdefault(int(fields[0]), []).append(

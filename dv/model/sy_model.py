@@ -139,9 +139,10 @@ class PacketLog:
 @dataclass
 class ItcmTrace:
     """What the testbench saw of the ITCM and the halts: DMA writes, halts and
-    their ends in log order, and the op words that ran."""
+    their ends in log order, the op words that ran, and the register writes."""
     events: dict = field(default_factory=dict)   # packet count -> [('W', addr, data) or ('H', what)]
     ops: dict = field(default_factory=dict)      # packet index -> op words
+    registers: dict = field(default_factory=dict)  # (packet index, register) -> value written
 
 
 @dataclass
@@ -846,7 +847,7 @@ class Model:
                 setup = (f['n'], count, start, self._wrap(start + 4 * f['len']))
             elif name == 'mvc':
                 if f['dir'] == 0:
-                    self._swrite('r', f['r'], self._read_creg(f['cr']), LAT_SALU)
+                    self._swrite('r', f['r'], self._read_creg(f['cr'], f['r']), LAT_SALU)
                 else:
                     cr_writes.append((f['cr'], self._sread(f['r'])))
             elif name == 'sync':
@@ -875,9 +876,14 @@ class Model:
 
         self._next_pc(packet, ops, branch_target, returns, setup)
 
-    def _read_creg(self, cr):
+    def _read_creg(self, cr, rd=None):
         if cr == PRED:
             return sum(self._pread(i) << i for i in range(8))
+        # The model keeps no cycle count, so a counter read takes the value
+        # that the testbench's log shows written.
+        if cr in (CYCLO, CYCHI) and self.trace is not None \
+                and (self.index, rd) in self.trace.registers:
+            return self.trace.registers[(self.index, rd)]
         if cr in (IFR, CYCLO, CYCHI):
             self.packet_flags.append(f'control register {cr} read has no model value')
             return 0
