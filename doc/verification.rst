@@ -92,7 +92,9 @@ belong to the packet that issued them, whatever their latency, and a vector
 op's writes belong to the scalar packet that forwarded it. Writes whose guard failed are not logged, and the DMA's
 writes are not logged. An MVC to PRED logs C 15 and a P line for every
 predicate. The model replays the interrupt entries of the testbench's log at
-the same packet boundaries, so handler packets are checked too.
+the same packet boundaries, so handler packets are checked too. It keeps no
+cycle count, so a MVC from CYCLO or CYCHI takes the value of that packet's R
+line in the testbench's log.
 
 ITCM writes
 ~~~~~~~~~~~
@@ -125,6 +127,11 @@ The model counts loop-buffer slots in execution order as the instruction set
 describes, including the start slot of an inner loop inside a live outer
 body, passes that record nothing after a return into a live body or a move
 to LS, and the single pass of a count of 0.
+``loop_overflow_priority`` puts each other fault beside an ADDI in the packet
+that takes the 33rd slot, and every one but the bus error must be raised in
+place of the loop overflow, with no AXI access made.
+``loop_itcm_top`` runs loops whose bodies cross the top of the ITCM, alone and
+inside an outer loop, and reads LS and LE back reduced modulo ``ITCM_BYTES``.
 
 The testbench cannot see when fetch reads a line, so the tests sweep the
 write instead. ``itcm_torn_packet`` starts a write of the lines that hold
@@ -141,7 +148,10 @@ through the writes. The exit after an earlier LE is not timed once a branch
 has landed since the move (``loop_exit_dma_redirect``), because it then reads
 the ITCM. ``random_mix`` times the back-edges whose end and start
 packets hold no memory, vector, SYNC or branch op, because those can hold
-EX1 for reasons of their own. A test can name the rule violations that the
+EX1 for reasons of their own. ``loop_ls_move_every`` times every pass of a
+12-packet loop that moves LS0 to its own value 7 packets before the end in
+every pass, from the CYCLO value stored in each pass, with and without DMA
+writes of other ITCM lines. A test can name the rule violations that the
 model must flag (``loop_ls_move`` names a move to LS 3 packets before the
 end), and any other flag fails it.
 
