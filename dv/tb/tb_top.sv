@@ -153,6 +153,7 @@ module tb_top
   int unsigned traffic_every = 0;  // with +bg_beat_every, a paced stream instead of random bursts
   int unsigned reset_at = 0;  // cycle of the run at which reset hits the traffic
   int unsigned reset_on_read = 0;  // or the master-port read address after which it hits
+  int reset_offset = -1;  // percent of the period after the edge, random in the first half if below 0
   logic reset_run_high = 1'b0;  // keep run_i high through that reset
   logic reset_accept_check = 1'b0;  // DMA write and read accepted in the first cycle out of reset
   logic reset_done = 1'b0;
@@ -345,7 +346,8 @@ module tb_top
   // first cycle after it ends, the DMA starts a write and a read and run_i is
   // raised, so the program must not depend on what it wrote before.
   task automatic reset_under_traffic();
-    #(HALF_PERIOD * ($urandom % 100) / 100.0);
+    if (reset_offset >= 0) #(2 * HALF_PERIOD * reset_offset / 100.0);
+    else #(HALF_PERIOD * ($urandom % 100) / 100.0);
     rst_n = 1'b0;
     if (!reset_run_high) run = 1'b0;
     irq   = '0;
@@ -471,6 +473,7 @@ module tb_top
     void'($value$plusargs("bg_beat_every=%d", traffic_every));
     void'($value$plusargs("reset_at=%d", reset_at));
     void'($value$plusargs("reset_on_read=%d", reset_on_read));
+    void'($value$plusargs("reset_offset=%d", reset_offset));
     reset_run_high = $test$plusargs("reset_run_high");
     reset_accept_check = $test$plusargs("reset_accept_check");
     void'($value$plusargs("step=%d", steps));
@@ -481,6 +484,7 @@ module tb_top
                                || traffic_bytes % TRAFFIC_ALIGN != 0)) begin
       fail($sformatf("+bg_base and +bg_bytes must be multiples of %0d", TRAFFIC_ALIGN));
     end
+    if (reset_offset > 99) fail("+reset_offset must lie between 0 and 99");
 
     // out of reset, halted
     // Reset falls after time 0, so that asynchronous resets see an edge even
