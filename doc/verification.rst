@@ -24,7 +24,7 @@ Parts
      - op encoders, packet builder and image builder shared by tests, kernels and the generator
    * - Testbench
      - ``dv/tb/``
-     - AXI4 master on the DMA port, AXI4 slave memory with random latency and error injection on the master port, interrupt driver, commit monitor, port checks
+     - AXI4 master on the DMA port, AXI4 slave memory with random latency and error injection on the master port, interrupt driver, commit monitor, port and macro input checks
    * - Runner
      - ``dv/run_tests.py``
      - builds each program, runs the simulator and the model, compares the logs and the final DTCM, and runs each test's own checks
@@ -144,6 +144,34 @@ packets hold no memory, vector, SYNC or branch op, because those can hold
 EX1 for reasons of their own. A test can name the rule violations that the
 model must flag (``loop_ls_move`` names a move to LS 3 packets before the
 end), and any other flag fails it.
+
+Reset and the RAM macros
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every simulation binds ``tb_macro_checks`` to each SRAM macro model
+(``sy_fakeram_model``). It fails the run when the enable, write enable, row
+or write data of a macro changes in a time step in which the macro's clock
+did not rise, because a real macro samples these pins against a setup window
+that a zero-delay simulation does not have. A change caused by an edge
+arrives in later delta cycles of that edge's time step, so the checker
+compares only the time, and values settled before the first edge are not
+checked.
+
+The reset tests assert ``rst_ni`` while the program runs, ``+reset_at``
+cycles after ``run_i`` rose and ``+reset_offset`` percent of the period after
+that edge (by default a random point in the first half), and the program
+then runs again from boot under the model's check.
+
+- ``reset_traffic`` resets under background DMA traffic into the DTCM.
+- ``reset_first_cycle`` and ``reset_axi_outstanding`` hold ``run_i`` high
+  through the reset, the second with a read outstanding on the master port.
+  Both check that the DMA port accepts a write and a read in the first cycle
+  out of reset and that the slave sees exactly the model's accesses after it.
+- ``reset_mid_write`` resets while a loop stores in every packet (word, byte
+  and halfword stores, aligned vector stores and vector stores off every bank
+  boundary) and the DMA writes bursts into the DTCM. The seed selects the
+  point in the cycle (90, 30, 60 or 75%), and three regions that no write
+  targets must hold their image after the run.
 
 Formal proofs
 -------------
