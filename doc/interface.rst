@@ -132,7 +132,8 @@ after ``rst_ni`` rises. While in reset no AXI channel accepts a transfer
 outputs are low. A reset that is already low at power-on reaches every
 register at the first rising edge of ``clk_i``, so the outputs are at their
 reset values from that edge on. ``rst_ni`` must stay low for at least two
-rising edges. The AXI slave is ready in the first cycle after reset ends.
+rising edges. ``aw_ready``, ``w_ready`` and ``ar_ready`` are high in the first
+cycle after reset ends, and ``exc_cause_o`` is 0 out of reset.
 
 Reset clears the scalar registers, predicates, control registers and all
 control state, and discards everything in flight. Vector registers, lane
@@ -148,12 +149,16 @@ Run, halt and step
 ------------------
 
 Out of reset the core starts at ``boot_addr_i`` if ``run_i`` is high, and
-otherwise waits halted with that address as its PC. ``run_i`` low requests a
-halt at the next packet boundary where an interrupt could be taken. The packet
-in EX1 is discarded and becomes the PC, and ``halted_o`` rises once the scalar
-pipe is quiescent, the vector queue is empty and the vector pipes are idle.
-``run_i`` high again resumes at the PC. A ``step_i`` pulse while halted runs one
-packet, or a branch packet with its three delay packets, and halts again.
+otherwise waits halted with that address as its PC. With ``run_i`` low,
+``halted_o`` rises within 3 cycles after the core leaves reset. ``run_i`` low
+requests a halt at the next packet boundary where an interrupt could be taken.
+The packet in EX1 is discarded and becomes the PC, and ``halted_o`` rises once
+the scalar pipe is quiescent, the vector queue is empty and the vector pipes
+are idle. ``run_i`` high again resumes at the PC, and ``halted_o`` falls within
+3 cycles after ``run_i`` rises on a halted core. A ``step_i`` pulse while
+halted runs one packet, or a branch packet with its three delay packets, and
+halts again. A step takes no interrupt, and one that is pending is taken once
+the core runs.
 A halt, after a step or on ``run_i`` low, is taken only at a boundary where an
 interrupt could be taken, so the empty EX1 cycle after a taken BR's third
 delay packet (Architecture, Commit) is never a stop point.
@@ -172,7 +177,8 @@ irq ``n``. A source must hold its level until the handler has cleared it at
 the device, because the core keeps no latch of it.
 
 Interrupt entry takes at most 16 cycles from the pin to the handler's first
-packet in EX1, with no AXI master access outstanding.
+packet in EX1. An AXI master access that goes out before the take adds its own
+duration to the 16 cycles.
 
 Exceptions
 ----------
@@ -182,7 +188,8 @@ it is taken (both come from registers), discards the faulting packet, and jumps 
 table. The causes are listed in the ISA document. A double fault halts the core
 with ``exc_cause_o`` at 15 and ``halted_o`` high. It stays halted until
 ``run_i`` goes low and high again, and it then resumes at the packet that
-faulted, with ECAUSE at 15.
+faulted, with ECAUSE at 15. A ``step_i`` pulse during a double-fault halt runs
+the faulting packet as any step does.
 
 Control registers
 -----------------
@@ -277,7 +284,10 @@ Control registers
      - 0
 
 Other numbers are undefined. Accessing them, or writing IFR, CYCLO or CYCHI,
-raises the illegal-packet exception.
+raises the illegal-packet exception. Registers with no read-0 bits hold all 32
+bits as written. A setup writes LS and LE modulo ``ITCM_BYTES``, and a MVC to
+LS or LE must write an address below ``ITCM_BYTES`` (the reference model flags
+others).
 
 AXI slave (DMA port)
 --------------------
@@ -357,6 +367,8 @@ Where requests meet
    * - scalar and vector accesses to overlapping bytes with no SYNC with ``m`` between them
      - order free (the reference model flags the program)
    * - two stores of one packet to overlapping bytes
+     - order free (flagged)
+   * - elements of one VSTS to overlapping bytes
      - order free (flagged)
    * - a load and a store of one packet to overlapping bytes
      - the load sees memory as before the packet

@@ -84,7 +84,9 @@ k of that class. Op position inside the packet does not matter.
 
 More ops of a class than units, an undefined encoding, an illegal ``.new``, or
 a branch, return, SYNC or move to ISTP inside the delay packets of a branch
-raises the illegal-packet exception. An illegal packet commits nothing.
+raises the illegal-packet exception. An undefined encoding raises it whether or
+not its guard passes (for the undefined VALU codes see `VALU ops (class 4)`_).
+An illegal packet commits nothing.
 
 All sources are read at the start of the packet. A result lands after its
 latency, counted in packets of its own side, so the packet issued ``L``
@@ -144,15 +146,18 @@ Op word
 
 With ``G`` clear the op always executes, and ``GN``, ``GZ`` and ``GP`` must be
 zero. With ``G`` set the op executes when ``p[GP] XOR GZ`` is 1. A guarded op
-that fails its guard writes nothing, accesses no memory, raises no exception
-and, for a vector op, stays in its vector packet as a no-op.
+that fails its guard writes nothing, accesses no memory, raises no misaligned
+access or bus error and, for a vector op, stays in its vector packet as a
+no-op.
 
 Operand notation: ``rd``, ``ra``, ``rb``, ``rs`` are 5-bit scalar register
 numbers, ``pd``, ``pa``, ``pb`` 3-bit predicates, ``vd``, ``va``, ``vb`` 4-bit
 vector registers, ``lp`` 3-bit lane predicates and ``ac`` a 3-bit accumulator.
 ``N`` is a 1-bit ``.new`` flag on the scalar source it follows. ``simmN`` is
-sign-extended, ``uimmN`` zero-extended. Bits not named are zero, and a set
-unnamed bit is an undefined encoding.
+sign-extended, ``uimmN`` zero-extended. Bits not named are zero. A set unnamed
+bit, or a field that must be 0 and is not (``GN``, ``GZ`` and ``GP`` with ``G``
+clear, ``rb`` of ABS, the second operand of NOT and MOV in PLOG and VLPLOG),
+makes the op an undefined encoding.
 
 SALU ops (classes 0 and 1)
 --------------------------
@@ -262,9 +267,9 @@ counted in executed packets. Targets are 4-byte aligned (BR and the returns
 ignore bits 1:0). The returns also restore the saved enable of their level when
 they commit (see `Interrupts and exceptions`_).
 
-For LOOP and LOOPI, the loop start is ``PKT + 4*start`` and the end packet is
-the packet whose first op is at ``start_address + 4*len``. A count of 0 runs as
-1. LOOP0 (``n`` = 0) is the inner loop and LOOP1 the outer.
+For LOOP and LOOPI, ``start`` and ``len`` are unsigned word counts. The loop
+start is ``PKT + 4*start`` and the end packet is the packet whose first op is
+at ``start_address + 4*len``. A count of 0 runs as 1.
 
 SLS ops (class 3)
 -----------------
@@ -573,11 +578,13 @@ Branches
 --------
 
 A branch, BR or return has 3 delay packets, counted in executed packets. The
-static shadow of a packet holding a branch op (whether its guard passes or not)
-is the 3 packets that follow it in execution order, and a branch op, a return
-or a SYNC in that shadow raises the illegal-packet exception. A scalar load or
-store in the third delay packet is also illegal, so that interrupt entry never
-waits for one (VEXT is allowed there). A move to ISTP anywhere in the shadow is
+static shadow of a packet holding a branch op is the 3 packets that follow it
+in execution order. They are its delay packets whether or not its guard
+passes, so no interrupt or halt is taken before them and a step runs them with
+the branch packet. A branch op, a return or a SYNC in that shadow raises the
+illegal-packet exception. A scalar load or store in the third delay packet is
+also illegal, so that interrupt entry never waits for one (VEXT is allowed
+there). A move to ISTP anywhere in the shadow is
 illegal as well, because it would send an interrupt that is already waiting for
 the shadow to another vector line. If a loop end packet sits among the
 delay packets it does its back-edge and decrement as usual. If the branch
@@ -587,13 +594,19 @@ target and the count is still decremented.
 Hardware loops
 --------------
 
-LOOP0 (inner) and LOOP1 (outer) each hold a start address, an end packet
-address and a count. Rules:
+LOOP0 and LOOP1 each hold a start address, an end packet address and a
+count. Either loop may be the outer one, and a setup of a live loop starts it
+again. Rules:
 
+- The loop start must be the first op of a packet, in the first pass as
+  well as after a back-edge, and the model flags other starts. A start
+  inside a packet runs correctly but can cost 2 cycles per loop entry on the
+  small build.
 - The end packet must be at least 3 packets after the setup packet in
-  execution order. A MVC to LC or LE must also come at least 3 packets
-  before the end packet it affects, and a MVC to LS at least 7 packets
-  before it. The new start address is read in EX1 and reaches the ITCM
+  execution order. A MVC to LC must also come at least 3 packets before the
+  end packet it affects, a MVC to LE at least 3 packets before both the old
+  and the new end packet, and a MVC to LS at least 7 packets before the end
+  packet. The new start address is read in EX1 and reaches the ITCM
   request a cycle later, and that request can wait up to 3 cycles for the
   bank behind the DMA. A return (RETI, RETN or RETE) between the move and
   the end packet lifts this rule, because the return reloads fetch from the
@@ -604,13 +617,13 @@ address and a count. Rules:
   as given, so a count of 0 reads back as 0 and runs the body once. When both loops end on one packet,
   LOOP0 is handled first, and LOOP1 only when LOOP0 falls through.
 - Both bodies together must fit the 32-packet loop buffer, which records
-  packets in the order they run. A loop is live from its setup while its
-  count is above 0, and a loop set up with count 0 is live for its single
-  pass. The start packet of a loop takes slot 0, or the slot after the
-  previous packet when it runs inside the body of the other live loop. Every
-  later packet that runs from LS to LE of a live loop takes the next slot,
-  and a back-edge returns to the slot of its start packet, so each pass is
-  recorded over the one before. A packet that would take the 33rd slot of a
+  packets in the order they run. A loop is live from its setup, or from a MVC
+  that writes a count above 0 to its LC, while its count is above 0, and a
+  loop set up with count 0 is live for its single pass. The start packet of
+  a loop takes slot 0, or the slot after the previous packet when it runs
+  inside the body of the other live loop. Every later packet that runs from
+  LS to LE of a live loop takes the next slot, and a back-edge returns to the
+  slot of its start packet, so each pass is recorded over the one before. A packet that would take the 33rd slot of a
   pass raises the loop-overflow exception. For bodies with no taken branch
   inside them this is their packet count, inner body once plus the outer
   packets around it. A branch taken inside a body counts the packets as they
@@ -622,7 +635,8 @@ address and a count. Rules:
   after a MVC to LS commits, the pass records nothing and raises no loop
   overflow until the next back-edge of the outermost live loop, where
   recording and counting start again from that loop's start slot. Such a
-  pass still has zero-cycle back-edges. A legal program therefore never
+  pass reads no recorded packet, so its packets come from fetch, and it
+  still has zero-cycle back-edges. A legal program therefore never
   faults, and an interrupt can move an overflow at most one outer pass
   later.
 - A setup, a MVC to LS or LE, and a loop whose count becomes 0 (by falling
@@ -673,12 +687,15 @@ EPGIE and clears GIE, sets exception active, and jumps to entry 17. If the
 faulting packet is a delay packet of a taken branch, EBT receives the branch
 target and EBD the number of delay packets still owed, counting the faulting
 one. RETE restores GIE from EPGIE, clears exception active, and, if EBD is
-non-zero, re-arms the branch so that it lands after EBD more packets. An
-exception while exception active is set is a double fault: the core halts with
-``exc_cause_o`` showing cause 15, ECAUSE 15, and the faulting packet as its PC.
-EBT and EBD are 0 after an exception outside the delay packets of a taken
-branch. A fault inside RETE's own delay packets replaces the re-arm that RETE
-carried.
+non-zero, re-arms the branch so that it lands after EBD more packets. These
+packets are the branch's last EBD delay packets, with the rules of those
+positions, so a scalar load or store in the one in the third position is
+illegal. An exception while exception active is set is a double fault: the
+core halts with ``exc_cause_o`` showing cause 15, ECAUSE 15, and the faulting
+packet as its PC. It writes only ECAUSE, so EPC, EADDR, EBT and EBD keep the
+values of the first fault. EBT and EBD are 0 after an exception outside the
+delay packets of a taken branch. A fault inside RETE's own delay packets
+replaces the re-arm that RETE carried.
 
 When one packet has several faults, the exception raised is the first of:
 illegal packet, write collision, misaligned access, loop overflow, bus error.
