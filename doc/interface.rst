@@ -111,7 +111,7 @@ Ports
    * - ``exc_cause_o``
      - out
      - 4
-     - cause of that exception, held until the next one; 15 after a double fault
+     - cause of that exception, held until the next one or the fall of ``rst_ni``; 15 after a double fault
    * - ``s_axi_req_i``, ``s_axi_rsp_o``
      - slave
      - 128-bit data, 6-bit ids
@@ -124,26 +124,89 @@ Ports
 Reset
 -----
 
-``rst_ni`` asserts asynchronously. Its deassertion passes a two-stage reset
-synchronizer, so the core leaves reset at the second rising edge of ``clk_i``
-after ``rst_ni`` rises. While in reset no AXI channel accepts a transfer
-(``aw_ready``, ``w_ready``, ``ar_ready`` low, no ``b_valid``, ``r_valid``,
-``aw_valid``, ``w_valid`` or ``ar_valid``), ``halted_o`` is low and the pulse
-outputs are low. A reset that is already low at power-on reaches every
-register at the first rising edge of ``clk_i``, so the outputs are at their
-reset values from that edge on. ``rst_ni`` must stay low for at least two
-rising edges. ``aw_ready``, ``w_ready`` and ``ar_ready`` are high in the first
-cycle after reset ends, and ``exc_cause_o`` is 0 out of reset.
+The fall of ``rst_ni`` quiets the outputs at once, without a clock edge, while
+the core registers are cleared through a two-stage synchronizer. We call R the
+rising edge of ``clk_i`` at which the core reset takes effect. It is the second
+rising edge after ``rst_ni`` falls, or the third when the fall lies in the
+setup or resolution window of the first stage before the first edge, so any
+bound that counts cycles from the fall must allow three edges. The clock must
+run while ``rst_ni`` is low, because without edges only the ports go quiet.
 
-Reset clears the scalar registers, predicates, control registers and all
-control state, and discards everything in flight. Vector registers, lane
-predicates, accumulators and the TCM contents are not reset.
+.. list-table::
+   :header-rows: 1
+
+   * - Outputs
+     - From the fall of ``rst_ni`` until reset ends
+   * - slave ``aw_ready``, ``w_ready``, ``ar_ready``, ``b_valid``, ``r_valid``
+     - low
+   * - master ``aw_valid``, ``w_valid``, ``ar_valid``, ``b_ready``, ``r_ready``
+     - low
+   * - ``halted_o``, ``irq_ack_o``, ``exc_valid_o``
+     - low
+   * - ``irq_ack_id_o``, ``exc_cause_o``
+     - 0
+   * - AXI payload fields (addresses, data, strobes, ids, ``resp``, ``last``)
+     - not masked, and they may change while their valid is low
+
+The inputs are not masked. Up to R the slave and the master keep sampling
+their handshake inputs against their own internal ready and valid, so a peer
+that still drives a valid after the fall can have a beat taken inside the core
+that the port never showed as accepted.
+
+Until R the core runs on:
+
+- Packets in EX1 commit in the cycles before R (two, or three in the window)
+  with all their effects, and a halted core may resume or step in those
+  cycles if ``run_i`` or ``step_i`` asks.
+- A TCM write presented to a macro in the cycle that ends at R is performed at
+  R, and from R on no TCM macro is enabled. This covers a scalar store whose
+  EX2 request is granted before R (a store that commits in the cycle ending
+  at R is dropped), the merge cycle of a partial write whose read was at or
+  before R-1, vector store beats granted before R and DMA beats already in
+  the slave's write buffer.
+- A DMA W beat taken after the fall reaches a bank one edge after the beat
+  buffer loads, so a beat pushed at the first edge after the fall is written
+  at R only when R is the third edge. An AW taken after the fall is never
+  written.
+
+At R, reset clears the scalar registers, predicates, control registers and
+all control state, and discards everything still in flight. Vector registers,
+lane predicates, accumulators and the TCM contents are not reset. A TCM word
+keeps its contents unless a write in flight at the fall targets it, and every
+beat of a DMA write burst whose AW the slave has accepted counts as in
+flight. When the peer's own reset drops ``w_valid`` between edges, the beat
+sampled at that edge can be written at the next address of that burst with
+mixed data or strobes, or as a copy of the previous beat.
+
+``rst_ni`` must stay low across at least two rising edges, which gives a core
+reset of at least one cycle. A shorter pulse gives a whole one-cycle reset or
+none, never a partial one, because both stages are clocked. The core leaves
+reset at the second rising edge of ``clk_i`` after ``rst_ni`` rises (the
+third inside the window of the first stage), and the outputs are released at
+the same edge. ``aw_ready``, ``w_ready`` and ``ar_ready`` are high in the
+first cycle after reset ends, and ``exc_cause_o`` is 0 out of reset.
+
+With ``rst_ni`` low at power-on the registers reach reset by the second
+rising edge. Until then they hold random values (X in a 4-state simulator)
+and the core is clocked, so the TCM requests at the first two edges are
+random. The outputs are quiet from power-on, or from the first edge in a
+simulator where ``rst_ni`` has no falling edge. A back-door preload of the
+TCMs must come after the core's reset edge.
+
+``run_i``, ``step_i`` and ``boot_addr_i`` reach the commit and redirect logic
+through gates (``run_i`` feeds the interrupt and halt decisions directly), so
+they must be driven from flops on ``clk_i``, also when ``rst_ni`` falls. A
+``run_i`` that drops between edges together with ``rst_ni`` can move a commit
+decision inside a cycle before R.
 
 The core has one reset domain, and both AXI peers must be reset together with
 it, or ``rst_ni`` may be asserted only while both ports are idle (no burst or
-access outstanding). A response that belongs to a transfer from before the
-reset would otherwise be taken for a new one. The master asserts that no R or
-B beat arrives without an outstanding request.
+access outstanding, and no valid presented by the core's master in the cycle
+in which ``rst_ni`` falls). A peer that is reset with the core must drop its
+valids no earlier than ``rst_ni`` falls at the core. Otherwise one side can
+take a handshake that the other does not see, and a response that belongs to
+a transfer from before the reset would be taken for a new one. The master
+asserts that no R or B beat arrives without an outstanding request.
 
 Run, halt and step
 ------------------
