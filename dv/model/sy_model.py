@@ -226,6 +226,8 @@ class Model:
         self.loop_setup_at = [None, None]
         self.loop_mvc_at = [None, None]
         self.loop_ls_at = [None, None]
+        self.loop_old_end = [None, None]        # (LE before the last move to it, packet of the move)
+        self.first_pass_start = [None, None]    # start not yet reached since the setup
 
         self.marks = {key: np.zeros(self.dtcm_bytes, dtype=bool)
                       for key in ('scalar_load', 'scalar_store', 'vector_load', 'vector_store')}
@@ -899,12 +901,19 @@ class Model:
             value &= 3
         elif cr == ECAUSE:
             value &= 0xF
+        if cr in (LS0, LE0, LS1, LE1) and value >= self.itcm_bytes:
+            name = 'LS' if cr in (LS0, LS1) else 'LE'
+            self.packet_flags.append(f'MVC writes {value:#x} to {name}{LOOP_CREGS[cr]}, '
+                                     f'at or above ITCM_BYTES')
+        if cr in (LE0, LE1):
+            self.loop_old_end[LOOP_CREGS[cr]] = (self.cr[cr], self.scalar_count)
         self.cr[cr] = value
         if cr in LOOP_CREGS:
             n = LOOP_CREGS[cr]
             self.loop_mvc_at[n] = self.scalar_count
             if cr in (LS0, LS1):
                 self.loop_ls_at[n] = self.scalar_count
+                self.first_pass_start[n] = None
                 self.start_slot[n] = None
                 self.unrecorded = True
             if cr in (LC0, LC1):
@@ -982,9 +991,18 @@ class Model:
         pc = packet.address
         next_pc = self._wrap(pc + 4 * packet.size)
 
+        self._check_first_pass(pc, packet.size, (0, 1))
+
         # A count of 0 or 1 falls through, so LOOP1 is only handled after LOOP0 did.
         back_edge = False
         for n, (lc, ls, le) in enumerate(LOOP_REGS):
+            old_end = self.loop_old_end[n]
+            if old_end is not None and pc == old_end[0] != self.cr[le] and self.cr[lc] \
+                    and self.scalar_count - old_end[1] < LOOP_RULE_DISTANCE:
+                self.packet_flags.append(f'MVC to LE{n} fewer than 3 packets before its old '
+                                         f'end packet')
+            if pc == self.cr[le]:
+                self.first_pass_start[n] = None
             if back_edge or pc != self.cr[le]:
                 continue
             self._check_loop_rules(n, bool(self.cr[lc]))
@@ -1035,6 +1053,9 @@ class Model:
             self.cr[lc], self.cr[ls], self.cr[le] = count, start, end
             self.single_pass[n] = count == 0
             self.loop_setup_at[n] = self.scalar_count
+            self.loop_old_end[n] = None
+            self.first_pass_start[n] = start
+            self._check_first_pass(pc, packet.size, (n,))
             self.start_slot[n] = None
             self.unrecorded = False
             self._release()
@@ -1052,6 +1073,18 @@ class Model:
             if self.cr[EBD]:
                 self.branch.rearm = (self.cr[EBT], self.cr[EBD])
         self.cr[CSR] = csr
+
+    def _check_first_pass(self, pc, size, loops):
+        """Flags a first pass that reaches its loop start inside a packet."""
+        for n in loops:
+            start = self.first_pass_start[n]
+            if start is None:
+                continue
+            offset = (start - pc) % self.itcm_bytes
+            if offset < 4 * size:
+                if offset:
+                    self.packet_flags.append(f'LOOP{n} start is not the first op of a packet')
+                self.first_pass_start[n] = None
 
     def _check_loop_rules(self, n, counting):
         setup = self.loop_setup_at[n]
@@ -1235,6 +1268,11 @@ class Model:
         if op.name == 'vstm':
             select = self._lpread(f['lp'])
             span, data = span[select], data[select]
+        if op.name == 'vsts':
+            values, counts = np.unique(span, return_counts=True)
+            if (counts > 1).any():
+                self.packet_flags.append(f'two elements of the VSTS write byte '
+                                         f'{int(values[counts > 1].min()):#x}')
         self._check_overlap('vector store', span, ('scalar_load', 'scalar_store'))
         self.marks['vector_store'][span] = True
         self.stores.append(('vector', span, data))

@@ -25,6 +25,13 @@ def ls_move_before_end(between):
             [isa.mvc_to('ls0', 1)], [between], [isa.nop()], [isa.nop()], [isa.nop()]]
 
 
+def le_move_before_old_end(distance):
+    # Move LE0 from word 3 + distance to word 8, the move in word 3
+    body = [[isa.nop()] for _ in range(4)]
+    return [[isa.loopi(0, 1, 2 + distance, 2)], [isa.movk(1, 32)], [isa.nop()],
+            [isa.mvc_to('le0', 1)]] + body
+
+
 def flag_cases():
     return [
         _case('scalar_shadow', [[isa.ld(2, 0, 0)], [isa.add(3, 2, 2)]],
@@ -67,6 +74,28 @@ def flag_cases():
         _case('ls_move_too_close', ls_move_before_end(isa.nop()),
               ['MVC to LS0 fewer than 7 packets before its end packet']),
         _case('ls_move_before_return', ls_move_before_end(isa.reti()), []),
+        _case('le_move_near_old_end', le_move_before_old_end(1),
+              ['MVC to LE0 fewer than 3 packets before its old end packet']),
+        _case('le_move_three_before_old_end', le_move_before_old_end(3), []),
+        _case('loop_start_inside_packet',
+              [[isa.loopi(0, 3, 3, 1)], [isa.nop()], [isa.movk(1, 0), isa.nop()], [isa.nop()],
+               [isa.nop()], [isa.nop()]],
+              ['LOOP0 start is not the first op of a packet']),
+        _case('loop_start_inside_setup_packet',
+              [[isa.loopi(0, 1, 4, 1), isa.movk(1, 0)], [isa.nop()], [isa.nop()], [isa.nop()],
+               [isa.nop()]],
+              ['LOOP0 start is not the first op of a packet']),
+        _case('ls_above_itcm', [[isa.movk(1, -4)], [isa.mvc_to('ls1', 1)]],
+              ['MVC writes 0xfffffffc to LS1, at or above ITCM_BYTES']),
+        _case('le_at_itcm_top', [[isa.movk(1, 1)], [isa.slli(1, 1, 15)], [isa.mvc_to('le0', 1)]],
+              ['MVC writes 0x8000 to LE0, at or above ITCM_BYTES']),
+        _case('vsts_overlapping_elements',
+              [[isa.vbcst(1, 0, 'i8'), isa.movk(2, 1)], [isa.vbcst(2, 0, 'i8')],
+               [isa.vsts(1, 0, 2, 1)]],
+              ['two elements of the VSTS write byte 0x1']),
+        _case('vsts_adjacent_elements',
+              [[isa.vbcst(1, 0, 'i8'), isa.movk(2, 2)], [isa.vbcst(2, 0, 'i8')],
+               [isa.vsts(1, 0, 2, 1)]], []),
         _case('loop_count_zero_end_too_close', [[isa.loopi(0, 2, 0, 0)], [isa.nop()], [isa.nop()]],
               ['LOOP0 end packet fewer than 3 packets after its setup']),
         _case('same_packet_scalar_read', [[isa.movk(1, 4)], [isa.ld(1, 0, 0), isa.addi(2, 1, 1)],
