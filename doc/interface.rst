@@ -111,7 +111,7 @@ Ports
    * - ``exc_cause_o``
      - out
      - 4
-     - cause of that exception, held until the next one; 15 after a double fault
+     - cause of that exception, held until the next one or the fall of ``rst_ni``; 15 after a double fault
    * - ``s_axi_req_i``, ``s_axi_rsp_o``
      - slave
      - 128-bit data, 6-bit ids
@@ -124,36 +124,104 @@ Ports
 Reset
 -----
 
-``rst_ni`` asserts asynchronously. Its deassertion passes a two-stage reset
-synchronizer, so the core leaves reset at the second rising edge of ``clk_i``
-after ``rst_ni`` rises. While in reset no AXI channel accepts a transfer
-(``aw_ready``, ``w_ready``, ``ar_ready`` low, no ``b_valid``, ``r_valid``,
-``aw_valid``, ``w_valid`` or ``ar_valid``), ``halted_o`` is low and the pulse
-outputs are low. A reset that is already low at power-on reaches every
-register at the first rising edge of ``clk_i``, so the outputs are at their
-reset values from that edge on. ``rst_ni`` must stay low for at least two
-rising edges. The AXI slave is ready in the first cycle after reset ends.
+The fall of ``rst_ni`` quiets the outputs at once, without a clock edge, while
+the core registers are cleared through a two-stage synchronizer. We call R the
+rising edge of ``clk_i`` at which the core reset takes effect. It is the second
+rising edge after ``rst_ni`` falls, or the third when the fall lies in the
+setup or resolution window of the first stage before the first edge, so any
+bound that counts cycles from the fall must allow three edges. The clock must
+run while ``rst_ni`` is low, because without edges only the ports go quiet.
 
-Reset clears the scalar registers, predicates, control registers and all
-control state, and discards everything in flight. Vector registers, lane
-predicates, accumulators and the TCM contents are not reset.
+.. list-table::
+   :header-rows: 1
+
+   * - Outputs
+     - From the fall of ``rst_ni`` until reset ends
+   * - slave ``aw_ready``, ``w_ready``, ``ar_ready``, ``b_valid``, ``r_valid``
+     - low
+   * - master ``aw_valid``, ``w_valid``, ``ar_valid``, ``b_ready``, ``r_ready``
+     - low
+   * - ``halted_o``, ``irq_ack_o``, ``exc_valid_o``
+     - low
+   * - ``irq_ack_id_o``, ``exc_cause_o``
+     - 0
+   * - AXI payload fields (addresses, data, strobes, ids, ``resp``, ``last``)
+     - not masked, and they may change while their valid is low
+
+The inputs are not masked. Up to R the slave and the master keep sampling
+their handshake inputs against their own internal ready and valid, so a peer
+that still drives a valid after the fall can have a beat taken inside the core
+that the port never showed as accepted.
+
+Until R the core runs on:
+
+- Packets in EX1 commit in the cycles before R (two, or three in the window)
+  with all their effects, and a halted core may resume or step in those
+  cycles if ``run_i`` or ``step_i`` asks.
+- A TCM write presented to a macro in the cycle that ends at R is performed at
+  R, and from R on no TCM macro is enabled. This covers a scalar store whose
+  EX2 request is granted before R (a store that commits in the cycle ending
+  at R is dropped), the merge cycle of a partial write whose read was at or
+  before R-1, vector store beats granted before R and DMA beats already in
+  the slave's write buffer.
+- A DMA W beat taken after the fall reaches a bank one edge after the beat
+  buffer loads, so a beat pushed at the first edge after the fall is written
+  at R only when R is the third edge. An AW taken after the fall is never
+  written.
+
+At R, reset clears the scalar registers, predicates, control registers and
+all control state, and discards everything still in flight. Vector registers,
+lane predicates, accumulators and the TCM contents are not reset. A TCM word
+keeps its contents unless a write in flight at the fall targets it, and every
+beat of a DMA write burst whose AW the slave has accepted counts as in
+flight. When the peer's own reset drops ``w_valid`` between edges, the beat
+sampled at that edge can be written at the next address of that burst with
+mixed data or strobes, or as a copy of the previous beat.
+
+``rst_ni`` must stay low across at least two rising edges, which gives a core
+reset of at least one cycle. A shorter pulse gives a whole one-cycle reset or
+none, never a partial one, because both stages are clocked. The core leaves
+reset at the second rising edge of ``clk_i`` after ``rst_ni`` rises (the
+third inside the window of the first stage), and the outputs are released at
+the same edge. ``aw_ready``, ``w_ready`` and ``ar_ready`` are high in the
+first cycle after reset ends, and ``exc_cause_o`` is 0 out of reset.
+
+With ``rst_ni`` low at power-on the registers reach reset by the second
+rising edge. Until then they hold random values (X in a 4-state simulator)
+and the core is clocked, so the TCM requests at the first two edges are
+random. The outputs are quiet from power-on, or from the first edge in a
+simulator where ``rst_ni`` has no falling edge. A back-door preload of the
+TCMs must come after the core's reset edge.
+
+``run_i``, ``step_i`` and ``boot_addr_i`` reach the commit and redirect logic
+through gates (``run_i`` feeds the interrupt and halt decisions directly), so
+they must be driven from flops on ``clk_i``, also when ``rst_ni`` falls. A
+``run_i`` that drops between edges together with ``rst_ni`` can move a commit
+decision inside a cycle before R.
 
 The core has one reset domain, and both AXI peers must be reset together with
 it, or ``rst_ni`` may be asserted only while both ports are idle (no burst or
-access outstanding). A response that belongs to a transfer from before the
-reset would otherwise be taken for a new one. The master asserts that no R or
-B beat arrives without an outstanding request.
+access outstanding, and no valid presented by the core's master in the cycle
+in which ``rst_ni`` falls). A peer that is reset with the core must drop its
+valids no earlier than ``rst_ni`` falls at the core. Otherwise one side can
+take a handshake that the other does not see, and a response that belongs to
+a transfer from before the reset would be taken for a new one. The master
+asserts that no R or B beat arrives without an outstanding request.
 
 Run, halt and step
 ------------------
 
 Out of reset the core starts at ``boot_addr_i`` if ``run_i`` is high, and
-otherwise waits halted with that address as its PC. ``run_i`` low requests a
-halt at the next packet boundary where an interrupt could be taken. The packet
-in EX1 is discarded and becomes the PC, and ``halted_o`` rises once the scalar
-pipe is quiescent, the vector queue is empty and the vector pipes are idle.
-``run_i`` high again resumes at the PC. A ``step_i`` pulse while halted runs one
-packet, or a branch packet with its three delay packets, and halts again.
+otherwise waits halted with that address as its PC. With ``run_i`` low,
+``halted_o`` rises within 3 cycles after the core leaves reset. ``run_i`` low
+requests a halt at the next packet boundary where an interrupt could be taken.
+The packet in EX1 is discarded and becomes the PC, and ``halted_o`` rises once
+the scalar pipe is quiescent, the vector queue is empty and the vector pipes
+are idle. ``run_i`` high again resumes at the PC, and ``halted_o`` falls within
+3 cycles after ``run_i`` rises on a halted core. A ``step_i`` pulse while
+halted runs one packet, or a branch packet with its three delay packets, and
+halts again. A step takes no interrupt, and one that is pending is taken once
+the core runs.
 A halt, after a step or on ``run_i`` low, is taken only at a boundary where an
 interrupt could be taken, so the empty EX1 cycle after a taken BR's third
 delay packet (Architecture, Commit) is never a stop point.
@@ -172,7 +240,8 @@ irq ``n``. A source must hold its level until the handler has cleared it at
 the device, because the core keeps no latch of it.
 
 Interrupt entry takes at most 16 cycles from the pin to the handler's first
-packet in EX1, with no AXI master access outstanding.
+packet in EX1. An AXI master access that goes out before the take adds its own
+duration to the 16 cycles.
 
 Exceptions
 ----------
@@ -182,7 +251,8 @@ it is taken (both come from registers), discards the faulting packet, and jumps 
 table. The causes are listed in the ISA document. A double fault halts the core
 with ``exc_cause_o`` at 15 and ``halted_o`` high. It stays halted until
 ``run_i`` goes low and high again, and it then resumes at the packet that
-faulted, with ECAUSE at 15.
+faulted, with ECAUSE at 15. A ``step_i`` pulse during a double-fault halt runs
+the faulting packet as any step does.
 
 Control registers
 -----------------
@@ -277,7 +347,10 @@ Control registers
      - 0
 
 Other numbers are undefined. Accessing them, or writing IFR, CYCLO or CYCHI,
-raises the illegal-packet exception.
+raises the illegal-packet exception. Registers with no read-0 bits hold all 32
+bits as written. A setup writes LS and LE modulo ``ITCM_BYTES``, and a MVC to
+LS or LE must write an address below ``ITCM_BYTES`` (the reference model flags
+others).
 
 AXI slave (DMA port)
 --------------------
@@ -357,6 +430,8 @@ Where requests meet
    * - scalar and vector accesses to overlapping bytes with no SYNC with ``m`` between them
      - order free (the reference model flags the program)
    * - two stores of one packet to overlapping bytes
+     - order free (flagged)
+   * - elements of one VSTS to overlapping bytes
      - order free (flagged)
    * - a load and a store of one packet to overlapping bytes
      - the load sees memory as before the packet
