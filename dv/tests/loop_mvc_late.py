@@ -6,6 +6,7 @@ COUNT = 5
 BODY = 8     # packets b0 to b7 after the setup
 END = 5      # b5 ends the loop as set up
 MOVE_PASS = 2
+LATE_LE = 'fewer than 3 packets before its old end packet'
 
 
 def build(params):
@@ -15,7 +16,8 @@ def build(params):
     # The move sits one or two packets ahead of the end packet and either
     # clears LC, which ends the loop there, or moves LE on to b7. The end
     # packet has left assembly before the move commits, so its back-edge
-    # decision must wait for that commit.
+    # decision must wait for that commit. The moves to LE break the rule on
+    # the old end packet, which the model flags, and run as the core runs them.
     for n in (0, 1):
         for register in ('lc', 'le'):
             for distance in (1, 2):
@@ -46,4 +48,4 @@ def build(params):
                 for reg in (9,) + tuple(range(12, 18)) + (2,):
                     emit(prog, isa.st(reg, 18, 1, pi=True))
     finish(prog)
-    return Case(prog)
+    return Case(prog, flags=[LATE_LE])
