@@ -130,6 +130,11 @@ to LS, and the single pass of a count of 0.
 ``loop_overflow_priority`` puts each other fault beside an ADDI in the packet
 that takes the 33rd slot, and every one but the bus error must be raised in
 place of the loop overflow, with no AXI access made.
+``loop_overflow_holds`` gives that packet a B, BR or SYNC behind a queue full
+of strided loads, or vector ops there, each with and without an irq that must
+wait for the exception and be taken after RETE, and adds a misaligned uncached
+load, a misaligned load whose guard fails, the first delay packet of a taken
+branch and a double fault in the handler.
 ``loop_itcm_top`` runs loops whose bodies cross the top of the ITCM, alone and
 inside an outer loop, and reads LS and LE back reduced modulo ``ITCM_BYTES``.
 

@@ -99,6 +99,7 @@ module tb_control
   logic boot_check;
   logic boot_running;
   logic double_fault;
+  logic end_at_double_fault;
   logic commit_trace;
   logic [31:0] stop_pc;
   logic stream_on;
@@ -249,6 +250,7 @@ module tb_control
     boot_check   = $test$plusargs("boot_check");
     boot_running = $test$plusargs("boot_running");
     double_fault = $test$plusargs("double_fault");
+    end_at_double_fault = $test$plusargs("end_at_double_fault");
     commit_trace = $test$plusargs("commit_trace");
     void'($value$plusargs("stop_pc=%h", stop_pc));
     void'($value$plusargs("irq_random=%d", irq_rate));
@@ -317,7 +319,8 @@ module tb_control
 
   assign irq_o  = level[IRQ_N-1:0];
   assign nmi_o  = level[IRQ_N];
-  assign busy_o = halt_busy || (double_fault && !stop_seen);
+  assign busy_o = halt_busy || (double_fault && !stop_seen)
+                || (end_at_double_fault && fault_seen && !stop_seen);
 
   // LINE DRIVER
   // Levels change on the falling edge so that every observer samples them stably.
@@ -511,7 +514,8 @@ module tb_control
   endfunction
 
   task automatic observe_exception();
-    if (double_fault && dut.trc_exc_cause == EXC_DOUBLE && !fault_seen) begin
+    if ((double_fault || end_at_double_fault) && dut.trc_exc_cause == EXC_DOUBLE
+        && !fault_seen) begin
       fault_seen = 1'b1;
       fault_pc   = dut.trc_exc_pc;
       fork
@@ -724,9 +728,10 @@ module tb_control
   endtask
 
   // DOUBLE FAULT
-  // The monitor stops logging at the double fault, where the model ends. The
-  // bus error window is closed so that the faulting access completes when the
-  // core resumes at the faulting packet.
+  // The monitor stops logging at the double fault, where the model ends. With
+  // +end_at_double_fault the run ends in that halt, for a fault that the resume
+  // would raise again. Otherwise the bus error window is closed so that the
+  // faulting access completes when the core resumes at the faulting packet.
   task automatic resume_after_double_fault();
     @(posedge clk_i);
     monitor.stopped = 1'b1;
@@ -735,6 +740,11 @@ module tb_control
       fail($sformatf("exc_cause_o is %0d when halted after the double fault", exc_cause_i));
     repeat (20) @(posedge clk_i);
     if (!halted_i) fail("halted_o fell after a double fault while run_i stayed high");
+    if (end_at_double_fault) begin
+      stop_at   = cycle;
+      stop_seen = 1'b1;
+      return;
+    end
     memory.error_bytes = '0;
     @(negedge clk_i);
     run_enable_o = 1'b0;
@@ -827,7 +837,7 @@ module tb_control
       $display("tb control: %0d interrupt entries measured, worst %0d cycles", latency_count,
                latency_worst);
     end
-    if (double_fault && !fault_seen) fail("no double fault was seen");
+    if ((double_fault || end_at_double_fault) && !fault_seen) fail("no double fault was seen");
     if (double_fault && fault_seen && !resume_checked)
       fail("the core did not resume after the double fault");
     for (int line = 0; line < LINES; line++) begin
