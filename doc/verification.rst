@@ -151,7 +151,23 @@ packets hold no memory, vector, SYNC or branch op, because those can hold
 EX1 for reasons of their own. ``loop_ls_move_every`` times every pass of a
 12-packet loop that moves LS0 to its own value 7 packets before the end in
 every pass, from the CYCLO value stored in each pass, with and without DMA
-writes of other ITCM lines. A test can name the rule violations that the
+writes of other ITCM lines. The tests of such moves below take every pass
+from the commit trace, which must show no bubble between two packets of the
+loop and a zero-cycle back-edge. ``loop_ls_move_nested`` moves LS1 in the
+first packet of every pass of an outer LOOP1 and sets up an inner LOOPI 0
+after the move, in the tail or in the first packet the pass no longer
+records. ``loop_ls_le_move`` moves LS0 in p4 and LE0 in p8 of a 12-packet
+body in every pass, and also LE0 in p0 before LS0. ``loop_ls_move_halt``
+halts in the tail after the move, has the DMA write the first tail line while
+halted and the next one two passes later, and lands a branch in the head of
+a later pass, after which the model must see the second line run its new
+words. ``loop_ls_move_overflow`` moves LS0 in p29, p30 or p31 of a
+40-packet body, where no pass may raise loop overflow and the register writes
+must match the model. ``loop_ls_move_exit_branch`` leaves the moving loop by
+a guarded branch in p10 that is taken only in the last pass.
+``loop_ls_move_top`` places the moving loop across the top of the ITCM, with
+p0 to p7 below the top and p8 to p11 from address 0, and needs at least seven
+back-edges. A test can name the rule violations that the
 model must flag (``loop_ls_move`` names a move to LS 3 packets before the
 end), and any other flag fails it.
 

@@ -427,3 +427,56 @@ def backedge_problems(events, pairs, untimed=()):
                                 f'{cycle - previous[0] - 1} cycles at cycle {cycle}')
         previous = (cycle, pc)
     return problems, seen
+
+
+def backedge_counts(events, pairs):
+    """How often each (end, start) address pair was taken as a back-edge."""
+    counts = dict.fromkeys(pairs, 0)
+    previous = None
+    for _, kind, _, pc in events:
+        if kind != 'commit':
+            previous = None
+            continue
+        if (previous, pc) in counts:
+            counts[(previous, pc)] += 1
+        previous = pc
+    return counts
+
+
+
+def body_gap_problems(events, name, body):
+    """Bubbles between two packets of one loop body that commit one after the
+    other, which a pass without stalls never has. body maps the address of each
+    packet to its number."""
+    gaps = []
+    previous = None
+    for cycle, kind, _, pc in events:
+        if kind != 'commit':
+            previous = None
+            continue
+        if previous and previous[1] in body and pc in body and cycle > previous[0] + 1:
+            gaps.append((body[previous[1]], body[pc], cycle - previous[0] - 1, cycle))
+        previous = (cycle, pc)
+    if not gaps:
+        return []
+    first, later, length, cycle = gaps[0]
+    return [f'{name}: {len(gaps)} bubbles inside the loop, the first of {length} cycles '
+            f'from p{first} to p{later} at cycle {cycle}']
+
+
+def steady_loop_check(pairs, bodies, least=1):
+    """sim_check that the loops ran without a bubble and every back-edge of the
+    (end, start) address pairs took no cycle, each pair at least least times.
+    bodies holds (name, body) as for body_gap_problems. Needs +commit_trace."""
+    def sim_check(case_dir, result, params):
+        events = trace(case_dir)
+        problems = []
+        for name, body in bodies:
+            problems += body_gap_problems(events, name, body)
+        problems += backedge_problems(events, set(pairs))[0]
+        for (end, start), count in backedge_counts(events, pairs).items():
+            if count < least:
+                problems.append(f'back-edge {end:08x} to {start:08x} taken {count} times, '
+                                f'expected {least} or more')
+        return problems
+    return sim_check
