@@ -165,8 +165,9 @@ module sy_dsp
   );
 
   sy_dispatch #(
-      .ISSUE_W(ISSUE_W),
-      .N_SALU (N_SALU)
+      .ISSUE_W   (ISSUE_W),
+      .N_SALU    (N_SALU),
+      .ITCM_BYTES(ITCM_BYTES)
   ) u_dispatch (
       .clk_i      (clk_i),
       .rst_ni     (rst_n),
@@ -472,7 +473,8 @@ module sy_dsp
   end
 
   sy_ctrl #(
-      .ISSUE_W(ISSUE_W)
+      .ISSUE_W   (ISSUE_W),
+      .ITCM_BYTES(ITCM_BYTES)
   ) u_ctrl (
       .clk_i           (clk_i),
       .rst_ni          (rst_n),

@@ -4,7 +4,8 @@
 module sy_ctrl
   import sy_pkg::*;
 #(
-    parameter int unsigned ISSUE_W = 4
+    parameter int unsigned ISSUE_W    = 4,
+    parameter int unsigned ITCM_BYTES = 32768
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -66,6 +67,7 @@ module sy_ctrl
   localparam int unsigned LINE_BYTES = ISSUE_W * OP_BYTES;
   localparam int unsigned CSR_BITS = CSR_EXCACT + 1;
   localparam logic [XLEN-1:0] LINE_MASK = ~XLEN'(LINE_BYTES - 1);
+  localparam logic [XLEN-1:0] PC_MASK = XLEN'(ITCM_BYTES - 1);
 
   typedef enum logic [1:0] {
     ST_BOOT,
@@ -428,7 +430,8 @@ module sy_ctrl
 
   // LOOP REGISTERS
   // A committed packet writes only the counts its own loop decision changed,
-  // then any loop setup, then any move to a loop register.
+  // then any loop setup, then any move to a loop register. A setup writes its
+  // addresses modulo the ITCM size, and a move writes its data unchanged.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       loop_q <= '0;
@@ -439,8 +442,8 @@ module sy_ctrl
         end
       end
       if (ctl_commit_i.loop_set) begin
-        loop_q.start[ctl_commit_i.loop_n] <= ctl_commit_i.loop_start;
-        loop_q.last[ctl_commit_i.loop_n]  <= ctl_commit_i.loop_end;
+        loop_q.start[ctl_commit_i.loop_n] <= ctl_commit_i.loop_start & PC_MASK;
+        loop_q.last[ctl_commit_i.loop_n]  <= ctl_commit_i.loop_end & PC_MASK;
         loop_q.count[ctl_commit_i.loop_n] <= ctl_commit_i.loop_count;
       end
       if (creg_we) begin

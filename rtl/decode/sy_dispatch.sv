@@ -4,8 +4,9 @@
 module sy_dispatch
   import sy_pkg::*;
 #(
-    parameter int unsigned ISSUE_W = 4,
-    parameter int unsigned N_SALU  = 1
+    parameter int unsigned ISSUE_W    = 4,
+    parameter int unsigned N_SALU     = 1,
+    parameter int unsigned ITCM_BYTES = 32768
 ) (
     input  logic       clk_i,
     input  logic       rst_ni,
@@ -22,6 +23,7 @@ module sy_dispatch
 );
 
   localparam int unsigned N_SRC = 2;  // program order packet and handler entry packet
+  localparam logic [XLEN-1:0] PC_MASK = XLEN'(ITCM_BYTES - 1);
   localparam int unsigned N_PICK = 2;  // most ops of one class that a packet may hold
 
   // Writers of one packet, indexed by wsrc_e
@@ -335,13 +337,14 @@ module sy_dispatch
     end
 
     // ADDRESS SUMS
+    // The loop addresses drop the carry out of the ITCM, as the PC does.
     logic [XLEN-1:0] target;
     logic [XLEN-1:0] loop_start;
     logic [XLEN-1:0] loop_end;
 
     assign target     = add_prefix(pkt.pc, ctl.target);
-    assign loop_start = add_prefix(pkt.pc, ctl.loop_start);
-    assign loop_end   = add_prefix(pkt.pc, ctl.loop_end);
+    assign loop_start = add_prefix(pkt.pc, ctl.loop_start) & PC_MASK;
+    assign loop_end   = add_prefix(pkt.pc, ctl.loop_end) & PC_MASK;
 
     assign src_exc_now[s]  = pkt.valid && (pkt.exc || illegal);
     assign src_coll_now[s] = coll;

@@ -532,6 +532,11 @@ module sy_fetch_loop
   `SY_ASSERT(slot_from_two, cur_slot == (slot_zero ? SP_W'(0) : slot_q))
   `SY_ASSERT_NEVER(decision_while_held, emit_i && stall_o)
   `SY_ASSERT(decrement_from_known, emit_i |-> (count_write_o & ~known) == 2'b00)
+  `SY_ASSERT(setup_inside_itcm,
+             setup_i |-> setup_start_i < XLEN'(ITCM_BYTES) && setup_last_i < XLEN'(ITCM_BYTES))
+  `SY_ASSERT(commit_inside_itcm,
+             commit_i.valid && commit_i.loop_set |->
+             commit_i.loop_start < XLEN'(ITCM_BYTES) && commit_i.loop_end < XLEN'(ITCM_BYTES))
   `SY_COVER(exit_through_trace, tail_q && buffered_i && emit_i)
   `SY_COVER(end_move_keeps_body, end_moved && (loop_q[0].started || loop_q[1].started))
   `SY_COVER(start_move_steers, steer && start_moved)

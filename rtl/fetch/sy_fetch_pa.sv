@@ -246,7 +246,8 @@ module sy_fetch_pa
   logic            move_n;
 
   sy_fetch_predecode #(
-      .ISSUE_W(ISSUE_W)
+      .ISSUE_W   (ISSUE_W),
+      .ITCM_BYTES(ITCM_BYTES)
   ) u_predecode (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),

@@ -4,8 +4,9 @@
 module sy_fetch_predecode
   import sy_pkg::*;
 #(
-    parameter  int unsigned ISSUE_W = 4,
-    localparam int unsigned CNT_W   = $clog2(ISSUE_W + 1)
+    parameter  int unsigned ISSUE_W    = 4,
+    parameter  int unsigned ITCM_BYTES = 32768,
+    localparam int unsigned CNT_W      = $clog2(ISSUE_W + 1)
 ) (
     input  logic               clk_i,             // assertions only
     input  logic               rst_ni,
@@ -100,7 +101,10 @@ module sy_fetch_predecode
   assign setup_n_o   = buffered_i ? lb_ctl_op.body[18] : fifo_ctl_n_i;
 
   // Both addresses are added to the pc side by side, to keep one adder on the
-  // path from the fetch buffer to the loop state.
+  // path from the fetch buffer to the loop state. They wrap at the ITCM top
+  // like the PC, so a body across the top still meets its end packet.
+  localparam logic [XLEN-1:0] PC_MASK = XLEN'(ITCM_BYTES - 1);
+
   logic [4:0] setup_offset;  // ops from the setup to the start packet
   logic [8:0] setup_span;  // ops from the setup to the end packet
 
@@ -116,8 +120,8 @@ module sy_fetch_predecode
     end
   end
 
-  assign setup_start_o = pc_i + {{(XLEN - 7) {1'b0}}, setup_offset, 2'b00};
-  assign setup_last_o  = pc_i + {{(XLEN - 11) {1'b0}}, setup_span, 2'b00};
+  assign setup_start_o = (pc_i + {{(XLEN - 7) {1'b0}}, setup_offset, 2'b00}) & PC_MASK;
+  assign setup_last_o  = (pc_i + {{(XLEN - 11) {1'b0}}, setup_span, 2'b00}) & PC_MASK;
 
   // LOOP-REGISTER MOVE
   logic [CREG_AW-1:0] move_creg;

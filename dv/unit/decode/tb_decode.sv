@@ -6,6 +6,7 @@ module tb_decode;
 
   parameter int unsigned ISSUE_W = 8;
   parameter int unsigned N_SALU = 2;
+  parameter int unsigned ITCM_BYTES = 32768;
 
   logic       clk;
   logic       rst_n;
@@ -17,8 +18,9 @@ module tb_decode;
   dec_pkt_t   ex_pkt;
 
   sy_dispatch #(
-      .ISSUE_W(ISSUE_W),
-      .N_SALU (N_SALU)
+      .ISSUE_W   (ISSUE_W),
+      .N_SALU    (N_SALU),
+      .ITCM_BYTES(ITCM_BYTES)
   ) dut (
       .clk_i      (clk),
       .rst_ni     (rst_n),
@@ -342,6 +344,18 @@ module tb_decode;
         d.ctl.fn == CF_LOOP && !d.ctl.loop_n && d.ctl.count_imm && d.ctl.count == 100 &&
           d.ctl.loop_start == 32'h103c && d.ctl.loop_end == 32'h1238,
         "loopi fields");
+
+    // LOOPI0 start 3, len 3 at 16 bytes below the ITCM top: start and end wrap
+    clear();
+    add(loopi(0, 5, 3, 3));
+    run(ITCM_BYTES - 16);
+    check(d.ctl.loop_start == ITCM_BYTES - 4 && d.ctl.loop_end == 32'h8, "loopi across the top");
+
+    // LOOP1 rc r7, start 3, len 3 at 4 bytes below the top: both past it
+    clear();
+    add(loop(1, 7, 3, 3));
+    run(ITCM_BYTES - 4);
+    check(d.ctl.loop_start == 32'h8 && d.ctl.loop_end == 32'h14, "loop past the top");
 
     // MVC r4 = EBT, MVC PRED = r6
     one_legal(mvc(0, 4, 18), "mvc from ebt");
