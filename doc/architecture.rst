@@ -211,7 +211,10 @@ keeps the capture pointer, and each loop remembers the slot of its start
 packet for its back-edges. A packet in a loop region that the loop buffer
 does not hold at its slot is read from the fetch buffer and captured there,
 so a pass that takes another path than the one before records over it. The
-pointer past slot 31 raises the loop-overflow exception. A setup with count
+pointer past slot 31 raises the loop-overflow exception. PA marks that packet
+with an overflow flag of its own rather than the packet exception, so decode
+keeps its ops and ``sy_ctrl`` ranks an illegal op, a write collision or a
+misaligned access of the packet ahead of the overflow. A setup with count
 0 runs in PA as a loop with count 1, and its end packet writes LC to the 0
 that it already holds. Captures of packets that a flush discards are
 dropped, because those packets never ran. A halt keeps the capture position

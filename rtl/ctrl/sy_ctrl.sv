@@ -114,6 +114,8 @@ module sy_ctrl
   // EXCEPTION CHECKS
   logic ex_valid;
   logic collision;
+  logic misaligned;
+  logic packet_fault;
   logic exc_any;
   exc_cause_e exc_cause;
   logic [XLEN-1:0] exc_addr;
@@ -129,14 +131,25 @@ module sy_ctrl
     end
   end
 
-  assign exc_any = ex_valid && (ex_pkt_i.exc || collision || sls_exc_i);
+  // A packet that overflows the loop buffer keeps its ops, so its other
+  // faults are found and take priority. It commits nothing, and others_ok
+  // keeps its AXI access from going out, as for a collision.
+  assign misaligned   = sls_exc_i && sls_cause_i == EXC_MISALIGN;
+  assign packet_fault = ex_pkt_i.exc || collision || ex_pkt_i.ovf;
+  assign exc_any      = ex_valid && (packet_fault || sls_exc_i);
 
   always_comb begin
     if (ex_pkt_i.exc) begin
-      exc_cause = ex_pkt_i.cause;
+      exc_cause = EXC_ILLEGAL;
       exc_addr  = '0;
     end else if (collision) begin
       exc_cause = EXC_COLLISION;
+      exc_addr  = '0;
+    end else if (misaligned) begin
+      exc_cause = EXC_MISALIGN;
+      exc_addr  = sls_eaddr_i;
+    end else if (ex_pkt_i.ovf) begin
+      exc_cause = EXC_LOOP_OVF;
       exc_addr  = '0;
     end else begin
       exc_cause = sls_cause_i;
@@ -221,7 +234,7 @@ module sy_ctrl
   assign commit = running && ex_valid && !exc_any && !vec_hold && !ctl_hold_i && !sls_hold_i &&
       !entry_hold && !halt_take && !irq_due && !rearm_go;
 
-  assign others_ok_o = running && ex_valid && !ex_pkt_i.exc && !collision && !vec_hold &&
+  assign others_ok_o = running && ex_valid && !packet_fault && !vec_hold &&
       !ctl_hold_i && !entry_hold && !halt_take && !irq_due && !rearm_go;
   assign commit_o = commit;
 
@@ -552,6 +565,8 @@ module sy_ctrl
   `SY_ASSERT(ack_is_pulse, irq_ack_o |=> !irq_ack_o)
   `SY_ASSERT(exc_is_pulse, exc_valid_o |=> !exc_valid_o)
   `SY_ASSERT_KNOWN(commit_known, commit)
+  `SY_ASSERT_NEVER(overflow_with_bus_error, ex_valid && ex_pkt_i.ovf && sls_exc_i && !misaligned)
+  `SY_COVER(overflow_beside_fault, exc_take && ex_pkt_i.ovf && exc_cause != EXC_LOOP_OVF)
   `SY_ASSERT_KNOWN(redirect_known, redirect_o.valid)
   `SY_COVER(nmi_taken, irq_take && best_nmi)
   `SY_COVER(rearm_taken, rearm_go)

@@ -350,7 +350,9 @@ module sy_dispatch
     assign src_coll_now[s] = coll;
 
     // DECODED PACKET
-    // An illegal packet leaves every op invalid, so no unit acts on it.
+    // An illegal packet leaves every op invalid, so no unit acts on it. A loop
+    // overflow keeps the ops and the collision matrix, because a collision or
+    // a misaligned access of the same packet outranks it.
     always_comb begin
       dec_pkt[s]                = '0;
       dec_pkt[s].valid          = pkt.valid;
@@ -360,7 +362,7 @@ module sy_dispatch
       dec_pkt[s].dly            = pkt.dly;
       dec_pkt[s].loop           = pkt.loop;
       dec_pkt[s].exc            = src_exc[s];
-      dec_pkt[s].cause          = pkt.exc ? pkt.cause : EXC_ILLEGAL;
+      dec_pkt[s].ovf            = pkt.valid && pkt.ovf;
       dec_pkt[s].salu           = salu;
       dec_pkt[s].ctl            = ctl;
       dec_pkt[s].ctl.target     = target;

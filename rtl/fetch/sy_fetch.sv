@@ -608,7 +608,6 @@ module sy_fetch
     vec_pkt_o.pc      = vec_addr_q;
     vec_pkt_o.next_pc = vec_next_pc;
     vec_pkt_o.exc     = vec_long_q;
-    vec_pkt_o.cause   = vec_long_q ? EXC_ILLEGAL : EXC_NONE;
     vec_pkt_o.seq     = vec_seq;
   end
 

@@ -418,8 +418,8 @@ module sy_fetch_pa
     for (int n = 0; n < 2; n++) begin
       pkt_new.loop.cnt[n] = count_write[n] ? count_dec[n] : '0;
     end
-    pkt_new.exc   = src_long || overflow;
-    pkt_new.cause = src_long ? EXC_ILLEGAL : overflow ? EXC_LOOP_OVF : EXC_NONE;
+    pkt_new.exc   = src_long;
+    pkt_new.ovf   = overflow;
     pkt_new.seq   = seq_q;
   end
 
@@ -590,7 +590,7 @@ module sy_fetch_pa
   `SY_ASSERT(pop_within_buffer, pop_o <= fb_count_i)
   `SY_ASSERT(cross_matches_align, found && line_valid |-> crosses == align_cross)
   `SY_ASSERT(capture_slot_legal, capture |-> slot_free)
-  `SY_ASSERT(overflow_raised, emit && overflow |-> pkt_new.exc)
+  `SY_ASSERT(overflow_raised, emit && overflow |-> pkt_new.ovf)
   `SY_ASSERT_NEVER(refetch_with_emit, emit && resteer_d)
   `SY_COVER(landing_on_target, landed && !emit)
   `SY_COVER(one_packet_body_repeat, emit && back && back_pc == pc_q ##1 emit && lb_hit)

@@ -350,8 +350,8 @@ package sy_pkg;
     logic [XLEN-1:0]        next_pc;   // next packet in program order
     logic [1:0]             dly;       // 1..3 inside the delay packets of a branch op
     loop_tag_t              loop;
-    logic                   exc;       // fetch-time exception (loop overflow, chain too long)
-    exc_cause_e             cause;
+    logic                   exc;       // chain too long, an illegal packet
+    logic                   ovf;       // takes the 33rd loop-buffer slot of its pass
     logic [SEQ_W-1:0]       seq;
   } fetch_pkt_t;
 
@@ -521,8 +521,8 @@ package sy_pkg;
     logic [SEQ_W-1:0]        seq;
     logic [1:0]              dly;
     loop_tag_t               loop;
-    logic                    exc;      // illegal packet or fetch-time exception
-    exc_cause_e              cause;
+    logic                    exc;      // illegal packet, its ops cleared
+    logic                    ovf;      // loop overflow, ops kept for the other fault checks
     salu_op_t [MAX_SALU-1:0] salu;
     ctl_op_t                 ctl;
     sls_op_t                 sls;

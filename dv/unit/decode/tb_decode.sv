@@ -235,8 +235,7 @@ module tb_decode;
   endtask
 
   task automatic expect_illegal(input string what);
-    check(d.valid === 1'b1 && d.exc === 1'b1 && d.cause === EXC_ILLEGAL, {what, ": expected illegal"
-          });
+    check(d.valid === 1'b1 && d.exc === 1'b1, {what, ": expected illegal"});
     check(
         d.ctl.valid === 1'b0 && d.sls.valid === 1'b0 && d.salu[0].valid === 1'b0 &&
           d.vls[0].valid === 1'b0 && d.valu.valid === 1'b0 && d.vmac.valid === 1'b0,
@@ -873,17 +872,41 @@ module tb_decode;
   task automatic test_register();
     fetch_pkt_t held;
 
-    // fetch-time exception passes through with its own cause
+    // a fetch-time illegal packet clears its ops
     clear();
     add(alu(1, 2, 3, 0));
     @(negedge clk);
-    pkt       = build(32'h400, 2'd0);
-    pkt.exc   = 1'b1;
-    pkt.cause = EXC_LOOP_OVF;
+    pkt     = build(32'h400, 2'd0);
+    pkt.exc = 1'b1;
     @(posedge clk);
     #1;
-    check(ex_pkt.valid && ex_pkt.exc && ex_pkt.cause == EXC_LOOP_OVF && !ex_pkt.salu[0].valid,
+    check(ex_pkt.valid && ex_pkt.exc && !ex_pkt.ovf && !ex_pkt.salu[0].valid,
           "fetch exception passes through");
+
+    // a loop overflow keeps its ops and collisions
+    clear();
+    add(alu(1, 2, 3, 0));
+    add(ld(1, 4, 2, 0, 0, 0));
+    @(negedge clk);
+    pkt     = build(32'h404, 2'd0);
+    pkt.ovf = 1'b1;
+    @(posedge clk);
+    #1;
+    check(ex_pkt.valid && ex_pkt.ovf && !ex_pkt.exc && ex_pkt.salu[0].valid &&
+          ex_pkt.sls.valid && ex_pkt.coll == pair(WS_SALU0, WS_SLD), "loop overflow keeps its ops");
+
+    // an illegal op beside a loop overflow makes the packet illegal
+    clear();
+    add(alu(1, 2, 3, 0));
+    add(nop());
+    add(nop());
+    @(negedge clk);
+    pkt     = build(32'h408, 2'd0);
+    pkt.ovf = 1'b1;
+    @(posedge clk);
+    #1;
+    check(ex_pkt.valid && ex_pkt.exc && ex_pkt.ovf && !ex_pkt.salu[0].valid,
+          "illegal beside a loop overflow");
 
     // a stall holds the EX1 register
     clear();
