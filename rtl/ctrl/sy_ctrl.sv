@@ -4,7 +4,8 @@
 module sy_ctrl
   import sy_pkg::*;
 #(
-    parameter int unsigned ISSUE_W = 4
+    parameter int unsigned ISSUE_W    = 4,
+    parameter int unsigned ITCM_BYTES = 32768
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -66,6 +67,7 @@ module sy_ctrl
   localparam int unsigned LINE_BYTES = ISSUE_W * OP_BYTES;
   localparam int unsigned CSR_BITS = CSR_EXCACT + 1;
   localparam logic [XLEN-1:0] LINE_MASK = ~XLEN'(LINE_BYTES - 1);
+  localparam logic [XLEN-1:0] PC_MASK = XLEN'(ITCM_BYTES - 1);
 
   typedef enum logic [1:0] {
     ST_BOOT,
@@ -112,6 +114,8 @@ module sy_ctrl
   // EXCEPTION CHECKS
   logic ex_valid;
   logic collision;
+  logic misaligned;
+  logic packet_fault;
   logic exc_any;
   exc_cause_e exc_cause;
   logic [XLEN-1:0] exc_addr;
@@ -127,14 +131,25 @@ module sy_ctrl
     end
   end
 
-  assign exc_any = ex_valid && (ex_pkt_i.exc || collision || sls_exc_i);
+  // A packet that overflows the loop buffer keeps its ops, so its other
+  // faults are found and take priority. It commits nothing, and others_ok
+  // keeps its AXI access from going out, as for a collision.
+  assign misaligned   = sls_exc_i && sls_cause_i == EXC_MISALIGN;
+  assign packet_fault = ex_pkt_i.exc || collision || ex_pkt_i.ovf;
+  assign exc_any      = ex_valid && (packet_fault || sls_exc_i);
 
   always_comb begin
     if (ex_pkt_i.exc) begin
-      exc_cause = ex_pkt_i.cause;
+      exc_cause = EXC_ILLEGAL;
       exc_addr  = '0;
     end else if (collision) begin
       exc_cause = EXC_COLLISION;
+      exc_addr  = '0;
+    end else if (misaligned) begin
+      exc_cause = EXC_MISALIGN;
+      exc_addr  = sls_eaddr_i;
+    end else if (ex_pkt_i.ovf) begin
+      exc_cause = EXC_LOOP_OVF;
       exc_addr  = '0;
     end else begin
       exc_cause = sls_cause_i;
@@ -219,7 +234,7 @@ module sy_ctrl
   assign commit = running && ex_valid && !exc_any && !vec_hold && !ctl_hold_i && !sls_hold_i &&
       !entry_hold && !halt_take && !irq_due && !rearm_go;
 
-  assign others_ok_o = running && ex_valid && !ex_pkt_i.exc && !collision && !vec_hold &&
+  assign others_ok_o = running && ex_valid && !packet_fault && !vec_hold &&
       !ctl_hold_i && !entry_hold && !halt_take && !irq_due && !rearm_go;
   assign commit_o = commit;
 
@@ -428,7 +443,8 @@ module sy_ctrl
 
   // LOOP REGISTERS
   // A committed packet writes only the counts its own loop decision changed,
-  // then any loop setup, then any move to a loop register.
+  // then any loop setup, then any move to a loop register. A setup writes its
+  // addresses modulo the ITCM size, and a move writes its data unchanged.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       loop_q <= '0;
@@ -439,8 +455,8 @@ module sy_ctrl
         end
       end
       if (ctl_commit_i.loop_set) begin
-        loop_q.start[ctl_commit_i.loop_n] <= ctl_commit_i.loop_start;
-        loop_q.last[ctl_commit_i.loop_n]  <= ctl_commit_i.loop_end;
+        loop_q.start[ctl_commit_i.loop_n] <= ctl_commit_i.loop_start & PC_MASK;
+        loop_q.last[ctl_commit_i.loop_n]  <= ctl_commit_i.loop_end & PC_MASK;
         loop_q.count[ctl_commit_i.loop_n] <= ctl_commit_i.loop_count;
       end
       if (creg_we) begin
@@ -549,6 +565,8 @@ module sy_ctrl
   `SY_ASSERT(ack_is_pulse, irq_ack_o |=> !irq_ack_o)
   `SY_ASSERT(exc_is_pulse, exc_valid_o |=> !exc_valid_o)
   `SY_ASSERT_KNOWN(commit_known, commit)
+  `SY_ASSERT_NEVER(overflow_with_bus_error, ex_valid && ex_pkt_i.ovf && sls_exc_i && !misaligned)
+  `SY_COVER(overflow_beside_fault, exc_take && ex_pkt_i.ovf && exc_cause != EXC_LOOP_OVF)
   `SY_ASSERT_KNOWN(redirect_known, redirect_o.valid)
   `SY_COVER(nmi_taken, irq_take && best_nmi)
   `SY_COVER(rearm_taken, rearm_go)

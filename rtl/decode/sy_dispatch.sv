@@ -4,8 +4,9 @@
 module sy_dispatch
   import sy_pkg::*;
 #(
-    parameter int unsigned ISSUE_W = 4,
-    parameter int unsigned N_SALU  = 1
+    parameter int unsigned ISSUE_W    = 4,
+    parameter int unsigned N_SALU     = 1,
+    parameter int unsigned ITCM_BYTES = 32768
 ) (
     input  logic       clk_i,
     input  logic       rst_ni,
@@ -22,6 +23,7 @@ module sy_dispatch
 );
 
   localparam int unsigned N_SRC = 2;  // program order packet and handler entry packet
+  localparam logic [XLEN-1:0] PC_MASK = XLEN'(ITCM_BYTES - 1);
   localparam int unsigned N_PICK = 2;  // most ops of one class that a packet may hold
 
   // Writers of one packet, indexed by wsrc_e
@@ -335,19 +337,22 @@ module sy_dispatch
     end
 
     // ADDRESS SUMS
+    // The loop addresses drop the carry out of the ITCM, as the PC does.
     logic [XLEN-1:0] target;
     logic [XLEN-1:0] loop_start;
     logic [XLEN-1:0] loop_end;
 
     assign target     = add_prefix(pkt.pc, ctl.target);
-    assign loop_start = add_prefix(pkt.pc, ctl.loop_start);
-    assign loop_end   = add_prefix(pkt.pc, ctl.loop_end);
+    assign loop_start = add_prefix(pkt.pc, ctl.loop_start) & PC_MASK;
+    assign loop_end   = add_prefix(pkt.pc, ctl.loop_end) & PC_MASK;
 
     assign src_exc_now[s]  = pkt.valid && (pkt.exc || illegal);
     assign src_coll_now[s] = coll;
 
     // DECODED PACKET
-    // An illegal packet leaves every op invalid, so no unit acts on it.
+    // An illegal packet leaves every op invalid, so no unit acts on it. A loop
+    // overflow keeps the ops and the collision matrix, because a collision or
+    // a misaligned access of the same packet outranks it.
     always_comb begin
       dec_pkt[s]                = '0;
       dec_pkt[s].valid          = pkt.valid;
@@ -357,7 +362,7 @@ module sy_dispatch
       dec_pkt[s].dly            = pkt.dly;
       dec_pkt[s].loop           = pkt.loop;
       dec_pkt[s].exc            = src_exc[s];
-      dec_pkt[s].cause          = pkt.exc ? pkt.cause : EXC_ILLEGAL;
+      dec_pkt[s].ovf            = pkt.valid && pkt.ovf;
       dec_pkt[s].salu           = salu;
       dec_pkt[s].ctl            = ctl;
       dec_pkt[s].ctl.target     = target;

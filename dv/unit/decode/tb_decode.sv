@@ -6,6 +6,7 @@ module tb_decode;
 
   parameter int unsigned ISSUE_W = 8;
   parameter int unsigned N_SALU = 2;
+  parameter int unsigned ITCM_BYTES = 32768;
 
   logic       clk;
   logic       rst_n;
@@ -17,8 +18,9 @@ module tb_decode;
   dec_pkt_t   ex_pkt;
 
   sy_dispatch #(
-      .ISSUE_W(ISSUE_W),
-      .N_SALU (N_SALU)
+      .ISSUE_W   (ISSUE_W),
+      .N_SALU    (N_SALU),
+      .ITCM_BYTES(ITCM_BYTES)
   ) dut (
       .clk_i      (clk),
       .rst_ni     (rst_n),
@@ -233,8 +235,7 @@ module tb_decode;
   endtask
 
   task automatic expect_illegal(input string what);
-    check(d.valid === 1'b1 && d.exc === 1'b1 && d.cause === EXC_ILLEGAL, {what, ": expected illegal"
-          });
+    check(d.valid === 1'b1 && d.exc === 1'b1, {what, ": expected illegal"});
     check(
         d.ctl.valid === 1'b0 && d.sls.valid === 1'b0 && d.salu[0].valid === 1'b0 &&
           d.vls[0].valid === 1'b0 && d.valu.valid === 1'b0 && d.vmac.valid === 1'b0,
@@ -342,6 +343,18 @@ module tb_decode;
         d.ctl.fn == CF_LOOP && !d.ctl.loop_n && d.ctl.count_imm && d.ctl.count == 100 &&
           d.ctl.loop_start == 32'h103c && d.ctl.loop_end == 32'h1238,
         "loopi fields");
+
+    // LOOPI0 start 3, len 3 at 16 bytes below the ITCM top: start and end wrap
+    clear();
+    add(loopi(0, 5, 3, 3));
+    run(ITCM_BYTES - 16);
+    check(d.ctl.loop_start == ITCM_BYTES - 4 && d.ctl.loop_end == 32'h8, "loopi across the top");
+
+    // LOOP1 rc r7, start 3, len 3 at 4 bytes below the top: both past it
+    clear();
+    add(loop(1, 7, 3, 3));
+    run(ITCM_BYTES - 4);
+    check(d.ctl.loop_start == 32'h8 && d.ctl.loop_end == 32'h14, "loop past the top");
 
     // MVC r4 = EBT, MVC PRED = r6
     one_legal(mvc(0, 4, 18), "mvc from ebt");
@@ -859,17 +872,41 @@ module tb_decode;
   task automatic test_register();
     fetch_pkt_t held;
 
-    // fetch-time exception passes through with its own cause
+    // a fetch-time illegal packet clears its ops
     clear();
     add(alu(1, 2, 3, 0));
     @(negedge clk);
-    pkt       = build(32'h400, 2'd0);
-    pkt.exc   = 1'b1;
-    pkt.cause = EXC_LOOP_OVF;
+    pkt     = build(32'h400, 2'd0);
+    pkt.exc = 1'b1;
     @(posedge clk);
     #1;
-    check(ex_pkt.valid && ex_pkt.exc && ex_pkt.cause == EXC_LOOP_OVF && !ex_pkt.salu[0].valid,
+    check(ex_pkt.valid && ex_pkt.exc && !ex_pkt.ovf && !ex_pkt.salu[0].valid,
           "fetch exception passes through");
+
+    // a loop overflow keeps its ops and collisions
+    clear();
+    add(alu(1, 2, 3, 0));
+    add(ld(1, 4, 2, 0, 0, 0));
+    @(negedge clk);
+    pkt     = build(32'h404, 2'd0);
+    pkt.ovf = 1'b1;
+    @(posedge clk);
+    #1;
+    check(ex_pkt.valid && ex_pkt.ovf && !ex_pkt.exc && ex_pkt.salu[0].valid &&
+          ex_pkt.sls.valid && ex_pkt.coll == pair(WS_SALU0, WS_SLD), "loop overflow keeps its ops");
+
+    // an illegal op beside a loop overflow makes the packet illegal
+    clear();
+    add(alu(1, 2, 3, 0));
+    add(nop());
+    add(nop());
+    @(negedge clk);
+    pkt     = build(32'h408, 2'd0);
+    pkt.ovf = 1'b1;
+    @(posedge clk);
+    #1;
+    check(ex_pkt.valid && ex_pkt.exc && ex_pkt.ovf && !ex_pkt.salu[0].valid,
+          "illegal beside a loop overflow");
 
     // a stall holds the EX1 register
     clear();
