@@ -261,3 +261,53 @@ now run against that rule.
      - medium
      - A move to LS must come 7 packets before the end packet it affects (4 plus the fetch's wait of 3 cycles), and the model flags a shorter distance. The arbiter is unchanged.
      - ``loop_ls_move_seven`` (moves to LS0 and LS1 at 7 packets, the new start in the loop buffer, ahead of the old start and in neither buffer, with and without DMA writes on the ITCM banks, every back-edge timed), ``loop_ls_move_contended`` and ``loop_ls_move_far`` (shorter moves, flagged)
+   * - 49
+     - Proposed change: the loop overflow travels apart from the packet exception, and the overflow packet is held by the same gate that holds a colliding packet. If that gate also holds the misaligned check of the load-store op, a 33rd-slot packet with a misaligned load still reports loop overflow with EADDR 0.
+     - high
+     - The gate holds only side effects (DTCM and AXI requests, vector capture, commit). Every fault flag of the packet is formed from its ops and guards, so the order illegal, collision, misaligned, loop overflow, bus error holds.
+     - ``loop_overflow_priority``, ``loop_overflow_holds`` (misaligned load to an AXI address, failing guard)
+   * - 50
+     - Proposed change: an overflow packet keeps its ops, so a branch, SYNC or vector op in it can meet the EX1 holds (branch commit rule, SYNC wait, full vector queue), and the overflow would be raised late or, if packet assembly stopped on the flag, never.
+     - medium
+     - A fault of the packet is taken in its first EX1 cycle whatever the holds, as the packet exception is, and packet assembly does not stop on the overflow flag.
+     - ``loop_overflow_holds`` (B, BR, SYNC and vector ops behind a full queue, each with and without a pending irq)
+   * - 51
+     - Proposed change: every consumer of the packet exception (interrupt and halt arbitration, double fault, EBT and EBD capture, the exception trace, the front-end flush) must see the overflow, or an irq pending at the 33rd packet is taken in its place.
+     - low
+     - One fault signal of the packet feeds every consumer, and the overflow joins it.
+     - ``loop_overflow_holds`` (pending irq, first delay packet, double fault in the handler), ``loop_overflow_irq_loops``
+   * - 52
+     - Proposed change: the core's registers reset on a clock edge and rst_ni masks the AXI handshakes. Masking the inputs too feeds an edge between clock edges into logic that runs on for two more edges, and a DMA beat sampled in a mixed state can be written into a row that no write targets.
+     - high
+     - Only outputs are masked. The inputs are sampled as usual until the core's reset edge, and a peer reset with the core must keep its outputs synchronous into its reset (interface, Reset).
+     - ``reset_mid_write``, ``reset_traffic`` with the macro input checker of the testbench
+   * - 53
+     - Proposed change: a core reset formed as the OR of the asynchronous reset and a sampled copy follows rst_ni asynchronously for two edges after release, so a reset asserted again one or two cycles after release, or a short pulse, clears registers between edges or in part.
+     - high
+     - The core reset is a plain two-flop synchronizer of rst_ni without asynchronous clear, which asserts and releases only on clock edges. A separate flop with asynchronous clear masks the outputs at once and lifts with the core reset.
+     - ``reset_twice``
+   * - 54
+     - Proposed change: after the core's reset edge the request registers are cleared through the reset tree and their clear arcs, which timing analysis does not time, so a late clear could reach a macro inside its setup window at the next edge.
+     - high
+     - The RAM wrapper gates each macro's enable and write enable with the core reset as data, a path from the synchronizer's flop that synthesis and layout time like any other.
+     - ``make synth``, ``make pnr`` (the path is timed); ``reset_mid_write``
+   * - 55
+     - Proposed change: if rst_ni falls in the window of the synchronizer's first flop, the core enters reset at the third edge, not the second.
+     - medium
+     - The interface gives the second or third rising edge after rst_ni falls, and every bound after a reset allows three.
+     - ``reset_mid_write`` (offsets across the cycle)
+   * - 56
+     - Proposed change: exc_cause_o and irq_ack_id_o are not masked, so exc_cause_o can change with no exc_valid_o pulse between the fall of rst_ni and the core's reset edge.
+     - low
+     - Both are masked to 0 with the other outputs.
+     - the reset checks of ``tb_port_checks`` in every reset test
+   * - 57
+     - Proposed change: at power-on the core holds random state for up to two clocked edges, during which the TCM requests are random.
+     - low
+     - The interface says so and that the TCM contents are undefined at power-on. The testbench loads the TCMs after reset.
+     - ``random_init_fir``, ``random_init_salu``
+   * - 58
+     - Proposed change: the core's reset now needs a running clock while rst_ni is low.
+     - low
+     - The interface says so.
+     - none (interface text)
