@@ -454,10 +454,22 @@ The test ``random_mix`` runs a generated program under random interrupts and
 NMIs, with background DMA traffic into the DTCM, DMA rewrites of its own ITCM
 lines from random commits, and one bus error, and it takes any seed.
 ``python3 dv/run_tests.py --model-only`` checks the programs on the model alone.
-Tests listed in ``dv/tests/known_issues.txt`` run and are reported, but do not
-fail the suite. That file is the project's one list of known issues, and also
-holds missed targets and features not yet built, one line each with its
-reason.
+``dv/tests/known_issues.txt`` is the project's one list of known issues. It
+holds failing tests, missed targets and features not yet built, one line each
+with its reason. A test line starts with the test's name, which may be
+followed by the builds, seeds and simulators that it fails on, in brackets:
+
+.. code-block:: text
+
+   loop_shadow_after_dma [verilator small seed 1] only the first stream runs ...
+
+A bracket may name any of these (``small``, ``large``, ``mid``, ``seed`` with
+one or more numbers, ``verilator`` or ``simulator``), and a line without one
+covers every build, seed and simulator. A failure is reported as a known issue
+only when a line of its test covers its build, seed and simulator, and any
+other failure of the test fails the run, ``make coverage`` included. Every
+listed failure still runs and is reported. A word in brackets that is none of
+these stops the runner before any test runs.
 
 Mid-span build
 ~~~~~~~~~~~~~~

@@ -329,15 +329,54 @@ def test_names():
     return sorted(path.stem for path in TESTS_DIR.glob('*.py') if path.stem not in NOT_TESTS)
 
 
+SIMULATORS = ('verilator', 'simulator')
+
+
+def build_names():
+    makefile = (ROOT / 'rtl' / 'builds.mk').read_text()
+    match = re.search(r'^BUILDS\s*:?=(.*)$', makefile, re.M)
+    return set(match.group(1).split()) if match else set()
+
+
 def known_issues():
+    """Listed failures by test, each as (builds, seeds, simulators, reason). An
+    empty set stands for every build, seed or simulator."""
     issues = {}
-    if KNOWN_ISSUES.is_file():
-        for line in KNOWN_ISSUES.read_text().splitlines():
-            line = line.strip()
-            if line and not line.startswith(('#', '-')):
-                name, _, reason = line.partition(' ')
-                issues[name] = reason.strip()
+    if not KNOWN_ISSUES.is_file():
+        return issues
+    builds = build_names()
+    for number, line in enumerate(KNOWN_ISSUES.read_text().splitlines(), 1):
+        line = line.strip()
+        if not line or line.startswith(('#', '-')):
+            continue
+        name, qualifiers, reason = re.fullmatch(r'(\S+)(?:\s+\[([^\]]*)\])?\s*(.*)', line).groups()
+        scope = (set(), set(), set())
+        words = (qualifiers or '').replace(',', ' ').split()
+        index = 0
+        while index < len(words):
+            word = words[index]
+            index += 1
+            if word in ('seed', 'seeds') and index < len(words) and words[index].isdigit():
+                while index < len(words) and words[index].isdigit():
+                    scope[1].add(int(words[index]))
+                    index += 1
+            elif word in builds:
+                scope[0].add(word)
+            elif word in SIMULATORS:
+                scope[2].add(word)
+            else:
+                raise SystemExit(f'{KNOWN_ISSUES}:{number}: {word!r} in brackets is no build, '
+                                 'seed number or simulator')
+        issues.setdefault(name, []).append((*scope, reason))
     return issues
+
+
+def listed_reason(issues, name, build, seed, simulator):
+    for builds, seeds, simulators, reason in issues.get(name, ()):
+        if (not builds or build in builds) and (not seeds or seed in seeds) \
+                and (not simulators or simulator in simulators):
+            return reason
+    return None
 
 
 def words_of(values):
@@ -384,6 +423,10 @@ def main():
     if not args.model_only:
         args.sim = simulator_command(args.sim)
     issues = known_issues()
+    if args.model_only:
+        simulator = None
+    else:
+        simulator = 'verilator' if args.sim == 'verilator' else 'simulator'
     times = []
 
     # The model is Python and holds the interpreter lock while it runs, so
@@ -428,13 +471,14 @@ def main():
             except Exception as error:  # a broken test definition fails like any other
                 problems = [f'{type(error).__name__}: {error}']
             where = f'{name} [{build} seed {seed}]'
+            reason = listed_reason(issues, name, build, seed, simulator)
             if not problems:
                 passed += 1
-                note = ' (listed as a known issue)' if name in issues else ''
+                note = ' (listed as a known issue)' if reason is not None else ''
                 print(f'PASS {where}{note}', flush=True)
-            elif name in issues:
+            elif reason is not None:
                 known += 1
-                print(f'known issue {where}: {issues[name]}; {problems[0]}', flush=True)
+                print(f'known issue {where}: {reason}; {problems[0]}', flush=True)
             else:
                 failed += 1
                 print(f'FAIL {where}: {problems[0]}', flush=True)

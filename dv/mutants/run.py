@@ -173,7 +173,7 @@ def main():
             print(f"{row['id']}\t{row['unit']}\t{row['file']}:{row['line']}\t{result}", flush=True)
 
     print(", ".join(f"{count} {result}" for result, count in sorted(counts.items())))
-    # A survivor listed in the known-issues file is reported but does not fail the run.
+    # A survivor listed in the known-issues file is waived like a waived row.
     listed = set()
     for line in KNOWN_ISSUES.read_text().splitlines():
         words = line.split()
@@ -185,9 +185,9 @@ def main():
         counts["survived"] -= len(known)
         if not counts["survived"]:
             del counts["survived"]
-    waived = counts.get("waived", 0)
+    waived = counts.get("waived", 0) + len(known)
     if waived > 2:
-        print(f"{waived} waived rows, at most 2 are allowed")
+        print(f"{counts.get('waived', 0)} waived rows and {len(known)} listed survivors, at most 2 are allowed")
     sys.exit(0 if set(counts) <= {"killed", "waived", "equivalent"} and waived <= 2 else 1)
 
 
