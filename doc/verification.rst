@@ -580,8 +580,8 @@ the random initial state tests, where the simulator randomizes only the core.
 Verilator inlines tasks and keeps the locals of each call site in one place,
 so two calls from one call site that are in flight at once share them. A
 testbench task with timing must not be called again from a call site while
-an earlier call from it still runs, which is why the ITCM rewrites go out one
-at a time from a single process.
+an earlier call from it still runs, which is why the ITCM rewrites and the
+FIXED write streams each go out one at a time from a single process.
 
 The cover points sit in ``dv/coverage/tb_cover.sv``, which is bound into the
 testbench only for coverage runs. They read the ports, the trace signals and

@@ -83,6 +83,8 @@ module tb_control
   rewrite_t rewrite_jobs[$];
   event rewrite_posted;
   fixed_t fixed_writes[$];
+  fixed_t fixed_jobs[$];
+  event fixed_posted;
   logic [31:0] pair_end[MAX_PAIRS];
   logic [31:0] pair_start[MAX_PAIRS];
   int pairs = 0;
@@ -376,11 +378,11 @@ module tb_control
     ->rewrite_posted;
   endtask
 
-  task automatic start_fixed(input logic dtcm, input logic [31:0] addr, input int size,
-                             input int beats, input int bursts);
-    fork
-      fixed_write(dtcm, addr, size, beats, bursts);
-    join_none
+  // FIXED streams queue in the same way, because a stream can be due while
+  // the one before it still waits for its last response.
+  task automatic start_fixed(input fixed_t job);
+    fixed_jobs.push_back(job);
+    ->fixed_posted;
   endtask
 
   // OBSERVER
@@ -624,9 +626,7 @@ module tb_control
       if (fixed_writes[index].pc == pc) begin
         fixed_writes[index].seen++;
         if (fixed_writes[index].seen == fixed_writes[index].count) begin
-          start_fixed(fixed_writes[index].dtcm, fixed_writes[index].addr,
-                      fixed_writes[index].size, fixed_writes[index].beats,
-                      fixed_writes[index].bursts);
+          start_fixed(fixed_writes[index]);
         end
       end
     end
@@ -783,6 +783,15 @@ module tb_control
       while (rewrite_jobs.size() == 0) @(rewrite_posted);
       rewrite_itcm(rewrite_jobs[0].addr, rewrite_jobs[0].bytes);
       void'(rewrite_jobs.pop_front());
+    end
+  end
+
+  initial begin
+    forever begin
+      while (fixed_jobs.size() == 0) @(fixed_posted);
+      fixed_write(fixed_jobs[0].dtcm, fixed_jobs[0].addr, fixed_jobs[0].size, fixed_jobs[0].beats,
+                  fixed_jobs[0].bursts);
+      void'(fixed_jobs.pop_front());
     end
   end
 
