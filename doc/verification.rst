@@ -454,6 +454,7 @@ The test ``random_mix`` runs a generated program under random interrupts and
 NMIs, with background DMA traffic into the DTCM, DMA rewrites of its own ITCM
 lines from random commits, and one bus error, and it takes any seed.
 ``python3 dv/run_tests.py --model-only`` checks the programs on the model alone.
+
 ``dv/tests/known_issues.txt`` is the project's one list of known issues. It
 holds failing tests, missed targets and features not yet built, one line each
 with its reason. A test line starts with the test's name, which may be
@@ -461,7 +462,7 @@ followed by the builds, seeds and simulators that it fails on, in brackets:
 
 .. code-block:: text
 
-   loop_shadow_after_dma [verilator small seed 1] only the first stream runs ...
+   <test> [verilator small seed 1] <reason>
 
 A bracket may name any of these (``small``, ``large``, ``mid``, ``seed`` with
 one or more numbers, ``verilator`` or ``simulator``), and a line without one
