@@ -167,6 +167,18 @@ arrives in later delta cycles of that edge's time step, so the checker
 compares only the time, and values settled before the first edge are not
 checked.
 
+The testbench drives every synchronous input in the time step of a rising
+edge with nonblocking assignments, as a source clocked by ``clk_i`` does, so
+the core samples each value at the next edge. This holds for ``run_i`` and
+``step_i`` and for both AXI peers, which also enter reset at the first rising
+edge that sees ``rst_ni`` low. Only ``rst_ni`` and the interrupt pins change
+between edges.
+
+``tb_port_checks`` fails a run in which a port offers or takes a transfer
+while ``rst_ni`` is low. From the third rising edge of the run on, it also
+requires ``exc_cause_o`` and ``irq_ack_id_o`` to be 0 at every edge with
+``rst_ni`` low.
+
 The reset tests assert ``rst_ni`` while the program runs, ``+reset_at``
 cycles after ``run_i`` rose and ``+reset_offset`` percent of the period after
 that edge (by default a random point in the first half), and the program
@@ -182,6 +194,11 @@ then runs again from boot under the model's check.
   boundary) and the DMA writes bursts into the DTCM. The seed selects the
   point in the cycle (90, 30, 60 or 75%), and three regions that no write
   targets must hold their image after the run.
+- ``reset_twice`` runs the same loop and traffic and asserts ``rst_ni`` again
+  1, 2 or 3 rising edges after it rose (``+reset_again``, 3, 1 and 2 for
+  seeds 1 to 3), at the point of the cycle that ``+reset_again_offset``
+  gives, while the program and the DMA start again. The program must then
+  run from boot, and the same regions must keep their image.
 
 Formal proofs
 -------------

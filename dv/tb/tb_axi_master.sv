@@ -59,13 +59,20 @@ module tb_axi_master
     void'($value$plusargs("bg_strb=%h", stream_strb));
   end
 
-  // A reset drops every valid at once, as AXI requires of a master.
+  // A reset drops every valid and ready at the first rising edge that sees it,
+  // because the core's slave port is synchronous to clk_i also while a peer
+  // enters reset.
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      aw_valid_q <= 1'b0;
+      w_valid_q  <= 1'b0;
+      b_ready_q  <= 1'b0;
+      ar_valid_q <= 1'b0;
+      r_ready_q  <= 1'b0;
+    end
+  end
+
   always @(negedge rst_ni) begin
-    aw_valid_q <= 1'b0;
-    w_valid_q  <= 1'b0;
-    b_ready_q  <= 1'b0;
-    ar_valid_q <= 1'b0;
-    r_ready_q  <= 1'b0;
     write_lock <= 1'b0;
     read_lock  <= 1'b0;
   end

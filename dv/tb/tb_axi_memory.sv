@@ -99,6 +99,14 @@ module tb_axi_memory
   logic  r_valid_q;
   m_r_t  r_q;
 
+  initial begin
+    aw_ready_q = 1'b0;
+    w_ready_q  = 1'b0;
+    ar_ready_q = 1'b0;
+    b_valid_q  = 1'b0;
+    r_valid_q  = 1'b0;
+  end
+
   always_comb begin
     rsp_o          = '0;
     rsp_o.aw_ready = aw_ready_q;
@@ -111,10 +119,12 @@ module tb_axi_memory
   end
 
   // WRITE CHANNELS
+  // The reset is synchronous, so that every response input of the core
+  // changes only at a rising edge, also when this memory enters reset.
   int w_beat = 0;
   resp_e w_resp = RESP_OKAY;
 
-  always @(posedge clk_i or negedge rst_ni) begin
+  always @(posedge clk_i) begin
     if (!rst_ni) begin
       aw_ready_q <= 1'b0;
       w_ready_q  <= 1'b0;
@@ -185,7 +195,7 @@ module tb_axi_memory
   // READ CHANNELS
   int r_beat = 0;
 
-  always @(posedge clk_i or negedge rst_ni) begin
+  always @(posedge clk_i) begin
     if (!rst_ni) begin
       ar_ready_q <= 1'b0;
       r_valid_q  <= 1'b0;

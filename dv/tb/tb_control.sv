@@ -679,12 +679,14 @@ module tb_control
     if (!halted_i) fail($sformatf("halted_o not seen within 10000 cycles %s", what));
   endtask
 
+  // run_enable_o and step_o change only in the time step of a rising edge, as
+  // a synchronous source drives run_i and step_i, and the core samples them at
+  // the next edge.
   task automatic planned_halt(input int which);
     longint unsigned limit;
     int steps;
     steps = halts[which].steps;
-    @(negedge clk_i);
-    run_enable_o = 1'b0;
+    run_enable_o <= 1'b0;
     wait_halted("after run_i fell");
     $display("tb control: halted at cycle %0d", cycle);
     repeat (8) @(posedge clk_i);
@@ -702,10 +704,9 @@ module tb_control
     for (int index = 0; index < steps; index++) begin
       step_commits = 0;
       stepping     = 1'b1;
-      @(negedge clk_i);
-      step_o = 1'b1;
-      @(negedge clk_i);
-      step_o = 1'b0;
+      step_o <= 1'b1;
+      @(posedge clk_i);
+      step_o <= 1'b0;
       limit  = cycle + 1000;
       while (step_commits == 0 && cycle < limit) @(posedge clk_i);
       wait_halted("after a step");
@@ -715,8 +716,7 @@ module tb_control
                step_commits);
       if (step_commits == 0) fail($sformatf("step %0d committed nothing", index));
     end
-    @(negedge clk_i);
-    run_enable_o = 1'b1;
+    run_enable_o <= 1'b1;
     limit = cycle + 100;
     while (halted_i && cycle < limit) @(posedge clk_i);
     if (halted_i) fail("halted_o stayed high for 100 cycles after run_i rose");
@@ -736,12 +736,10 @@ module tb_control
     repeat (20) @(posedge clk_i);
     if (!halted_i) fail("halted_o fell after a double fault while run_i stayed high");
     memory.error_bytes = '0;
-    @(negedge clk_i);
-    run_enable_o = 1'b0;
+    run_enable_o <= 1'b0;
     repeat (4) @(posedge clk_i);
-    @(negedge clk_i);
-    run_enable_o = 1'b1;
-    resumed      = 1'b1;
+    run_enable_o <= 1'b1;
+    resumed      <= 1'b1;
   endtask
 
   // DMA ACTIONS

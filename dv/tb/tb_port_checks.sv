@@ -120,7 +120,11 @@ module tb_port_checks
   // the registers reach their reset values at the first clock edge, because a
   // reset that is low from the start gives the internal reset no falling edge.
   bit powered;
-  always @(posedge clk_i) powered <= 1'b1;
+  int unsigned edges = 0;
+  always @(posedge clk_i) begin
+    powered <= 1'b1;
+    if (edges < 2) edges <= edges + 1;
+  end
 
   always @(posedge clk_i) begin
     if (!rst_ni && powered) begin
@@ -141,6 +145,13 @@ module tb_port_checks
         failures++;
         $error("irq_ack_o or exc_valid_o not low in reset");
       end
+    end
+
+    // The id and the cause hold no value of their own in reset, once the core
+    // has seen two edges, so that neither changes without its pulse.
+    if (!rst_ni && edges == 2 && (exc_cause_i !== '0 || irq_ack_id_i !== '0)) begin
+      failures++;
+      $error("exc_cause_o %0d or irq_ack_id_o %0d not zero in reset", exc_cause_i, irq_ack_id_i);
     end
   end
 

@@ -154,6 +154,8 @@ module tb_top
   int unsigned reset_at = 0;  // cycle of the run at which reset hits the traffic
   int unsigned reset_on_read = 0;  // or the master-port read address after which it hits
   int reset_offset = -1;  // percent of the period after the edge, random in the first half if below 0
+  int unsigned reset_again = 0;  // cycles from the release to a second reset, none for 0
+  int reset_again_offset = -1;  // its point in the cycle, as reset_offset
   logic reset_run_high = 1'b0;  // keep run_i high through that reset
   logic reset_accept_check = 1'b0;  // DMA write and read accepted in the first cycle out of reset
   logic reset_done = 1'b0;
@@ -344,31 +346,49 @@ module tb_top
   // RESET UNDER TRAFFIC
   // Reset lands between clock edges while the program and the DMA run. In the
   // first cycle after it ends, the DMA starts a write and a read and run_i is
-  // raised, so the program must not depend on what it wrote before.
-  task automatic reset_under_traffic();
-    if (reset_offset >= 0) #(2 * HALF_PERIOD * reset_offset / 100.0);
+  // raised, so the program must not depend on what it wrote before. With
+  // +reset_again, rst_ni falls once more that many cycles after it rose, while
+  // the program and the DMA start again, and the checks follow the second reset.
+  // The task starts at a rising edge, where run_i falls, as a synchronous
+  // source drives it.
+  task automatic assert_reset(input int offset);
+    if (!reset_run_high) run <= 1'b0;
+    if (offset >= 0) #(2 * HALF_PERIOD * offset / 100.0);
     else #(HALF_PERIOD * ($urandom % 100) / 100.0);
     rst_n = 1'b0;
-    if (!reset_run_high) run = 1'b0;
     irq   = '0;
     nmi   = 1'b0;
     repeat (2 + $urandom % 4) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
-    reset_done = 1'b1;
-    if (reset_accept_check) begin
-      fork
-        check_first_accepts();
-      join_none
-    end
+  endtask
+
+  task automatic restart_after_reset(input logic last);
     @(posedge clk);
     run <= 1'b1;
     dma.traffic_stop = 1'b0;
     fork
       if (traffic_bytes != 0 && traffic_every != 0) dma.stream(traffic_base, traffic_bytes, traffic_every);
       else if (traffic_bytes != 0) dma.traffic(traffic_base, traffic_bytes, 0);
-      check_itcm(256);
+      if (last) check_itcm(256);
     join_none
+  endtask
+
+  task automatic reset_under_traffic();
+    assert_reset(reset_offset);
+    if (reset_again != 0) begin
+      restart_after_reset(1'b0);
+      repeat (reset_again - 1) @(posedge clk);
+      $display("tb: reset again %0d cycles after its release at cycle %0d", reset_again, cycle);
+      assert_reset(reset_again_offset);
+    end
+    reset_done = 1'b1;
+    if (reset_accept_check) begin
+      fork
+        check_first_accepts();
+      join_none
+    end
+    restart_after_reset(1'b1);
   endtask
 
   // The core leaves reset at the second rising edge after rst_n rises, so the
@@ -474,6 +494,8 @@ module tb_top
     void'($value$plusargs("reset_at=%d", reset_at));
     void'($value$plusargs("reset_on_read=%d", reset_on_read));
     void'($value$plusargs("reset_offset=%d", reset_offset));
+    void'($value$plusargs("reset_again=%d", reset_again));
+    void'($value$plusargs("reset_again_offset=%d", reset_again_offset));
     reset_run_high = $test$plusargs("reset_run_high");
     reset_accept_check = $test$plusargs("reset_accept_check");
     void'($value$plusargs("step=%d", steps));
@@ -485,6 +507,8 @@ module tb_top
       fail($sformatf("+bg_base and +bg_bytes must be multiples of %0d", TRAFFIC_ALIGN));
     end
     if (reset_offset > 99) fail("+reset_offset must lie between 0 and 99");
+    if (reset_again_offset > 99) fail("+reset_again_offset must lie between 0 and 99");
+    if (reset_again > 3) fail("+reset_again must lie between 1 and 3");
 
     // out of reset, halted
     // Reset falls after time 0, so that asynchronous resets see an edge even
@@ -500,9 +524,11 @@ module tb_top
     load_images();
     if (dma_check) check_itcm(ITCM_BYTES);
     if (!halted) fail("core not halted before run_i");
+    // The load returns in the time step of a rising edge, where run_i rises
+    // half a cycle before the reset falls.
     if (boot_running) begin
-      @(negedge clk);
       run <= 1'b1;
+      @(negedge clk);
       apply_reset(4);
     end
 
