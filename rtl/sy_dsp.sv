@@ -95,13 +95,15 @@ module sy_dsp
 
   // RESET AND INPUT SYNCHRONIZERS
   logic                         rst_n;
+  logic                         port_rst_n;
   logic     [        IRQ_N-1:0] irq_sync;
   logic                         nmi_sync;
 
   sy_rst_sync u_rst_sync (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .rst_no(rst_n)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .rst_no     (rst_n),
+      .port_rst_no(port_rst_n)
   );
 
   sy_sync #(
@@ -362,21 +364,22 @@ module sy_dsp
   );
 
   // SCALAR LOAD-STORE
-  logic                     sls_pass;
-  logic                     sls_hold;
-  logic                     sls_axi_busy;
-  logic                     sls_exc;
-  exc_cause_e               sls_cause;
-  logic       [   XLEN-1:0] sls_eaddr;
-  logic                     sls_idle;
-  logic                     others_ok;
-  sdtcm_req_t               sdtcm_req;
-  logic                     sdtcm_gnt;
-  logic       [   XLEN-1:0] sdtcm_rdata;
-  logic                     vext_req;
-  logic       [VREG_AW-1:0] vext_vs;
-  logic       [VWORD_W-1:0] vext_word;
-  logic       [   XLEN-1:0] vext_data;
+  logic                             sls_pass;
+  logic                             sls_hold;
+  logic                             sls_axi_busy;
+  logic                             sls_exc;
+  exc_cause_e                       sls_cause;
+  logic               [   XLEN-1:0] sls_eaddr;
+  logic                             sls_idle;
+  logic                             others_ok;
+  sdtcm_req_t                       sdtcm_req;
+  logic                             sdtcm_gnt;
+  logic               [   XLEN-1:0] sdtcm_rdata;
+  logic                             vext_req;
+  logic               [VREG_AW-1:0] vext_vs;
+  logic               [VWORD_W-1:0] vext_word;
+  logic               [   XLEN-1:0] vext_data;
+  sy_axi_pkg::m_req_t               axi_req;
 
   sy_sls #(
       .VLEN      (VLEN),
@@ -411,7 +414,7 @@ module sy_dsp
       .vext_vs_o   (vext_vs),
       .vext_word_o (vext_word),
       .vext_data_i (vext_data),
-      .m_axi_req_o (m_axi_req_o),
+      .m_axi_req_o (axi_req),
       .m_axi_rsp_i (m_axi_rsp_i),
       .idle_o      (sls_idle)
   );
@@ -455,6 +458,11 @@ module sy_dsp
   logic                irq_take;
   logic [IRQ_ID_W-1:0] irq_take_id;
   logic                vissue_idle;
+  logic                irq_ack;
+  logic [IRQ_ID_W-1:0] irq_ack_id;
+  logic                exc_valid;
+  logic [ CAUSE_W-1:0] exc_cause;
+  logic                halted;
 
   always_comb begin
     wsrc_pass = '0;
@@ -481,11 +489,11 @@ module sy_dsp
       .step_i          (step_i),
       .irq_i           (irq_sync),
       .nmi_i           (nmi_sync),
-      .irq_ack_o       (irq_ack_o),
-      .irq_ack_id_o    (irq_ack_id_o),
-      .exc_valid_o     (exc_valid_o),
-      .exc_cause_o     (exc_cause_o),
-      .halted_o        (halted_o),
+      .irq_ack_o       (irq_ack),
+      .irq_ack_id_o    (irq_ack_id),
+      .exc_valid_o     (exc_valid),
+      .exc_cause_o     (exc_cause),
+      .halted_o        (halted),
       .ex_pkt_i        (ex_pkt),
       .wsrc_pass_i     (wsrc_pass),
       .has_vec_i       (has_vec),
@@ -680,6 +688,8 @@ module sy_dsp
   logic unused_dtcm_idle;
   assign unused_dtcm_idle = dtcm_idle;
 
+  sy_axi_pkg::s_rsp_t dma_rsp;
+
   sy_dma_slave #(
       .ITCM_BYTES(ITCM_BYTES),
       .DTCM_BYTES(DTCM_BYTES)
@@ -687,7 +697,7 @@ module sy_dsp
       .clk_i        (clk_i),
       .rst_ni       (rst_n),
       .s_axi_req_i  (s_axi_req_i),
-      .s_axi_rsp_o  (s_axi_rsp_o),
+      .s_axi_rsp_o  (dma_rsp),
       .dtcm_wr_req_o(dtcm_dma_wr_req),
       .dtcm_wr_gnt_i(dtcm_dma_wr_gnt),
       .dtcm_rd_req_o(dtcm_dma_rd_req),
@@ -699,6 +709,33 @@ module sy_dsp
       .itcm_rvalid_i(itcm_dma_rvalid),
       .itcm_rdata_i (itcm_dma_rdata)
   );
+
+  // PORT RESET
+  // The core runs on until its reset edge, so the port reset holds every
+  // handshake and pulse output low from the moment rst_ni falls. The inputs
+  // stay unmasked, because a mask edge between clock edges would reach the
+  // TCM requests.
+  always_comb begin
+    s_axi_rsp_o          = dma_rsp;
+    s_axi_rsp_o.aw_ready = dma_rsp.aw_ready && port_rst_n;
+    s_axi_rsp_o.w_ready  = dma_rsp.w_ready && port_rst_n;
+    s_axi_rsp_o.b_valid  = dma_rsp.b_valid && port_rst_n;
+    s_axi_rsp_o.ar_ready = dma_rsp.ar_ready && port_rst_n;
+    s_axi_rsp_o.r_valid  = dma_rsp.r_valid && port_rst_n;
+
+    m_axi_req_o          = axi_req;
+    m_axi_req_o.aw_valid = axi_req.aw_valid && port_rst_n;
+    m_axi_req_o.w_valid  = axi_req.w_valid && port_rst_n;
+    m_axi_req_o.b_ready  = axi_req.b_ready && port_rst_n;
+    m_axi_req_o.ar_valid = axi_req.ar_valid && port_rst_n;
+    m_axi_req_o.r_ready  = axi_req.r_ready && port_rst_n;
+
+    irq_ack_o            = irq_ack && port_rst_n;
+    irq_ack_id_o         = port_rst_n ? irq_ack_id : '0;
+    exc_valid_o          = exc_valid && port_rst_n;
+    exc_cause_o          = port_rst_n ? exc_cause : CAUSE_W'(EXC_NONE);
+    halted_o             = halted && port_rst_n;
+  end
 
   // TRACE ASSIGNMENTS
   assign trc_commit_valid = commit;

@@ -484,9 +484,13 @@ module tb_top
 
     // out of reset, halted
     // Reset falls after time 0, so that asynchronous resets see an edge even
-    // where the core starts from a random two-state value.
+    // where the core starts from a random two-state value. The core's own
+    // reset asserts only at the second clock edge, so its assertions stay off
+    // through the first reset.
+    $assertoff(0, dut);
     #(HALF_PERIOD / 2);
     apply_reset(8);
+    $asserton(0, dut);
     repeat (2) @(posedge clk);
     if (dma_check) check_dma();
 

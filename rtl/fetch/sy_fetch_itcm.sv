@@ -140,6 +140,9 @@ module sy_fetch_itcm
   end
 
   // MACROS
+  // The reset also gates the enables as data, on a timed path, so that they
+  // are low at the edge after the reset edge however late the clear reaches
+  // the request registers.
   for (genvar b = 0; b < 2; b++) begin : g_bank
     for (genvar c = 0; c < COLS; c++) begin : g_col
       sy_ram_sp #(
@@ -147,7 +150,7 @@ module sy_fetch_itcm
           .WIDTH(COL_W)
       ) u_ram (
           .clk_i  (clk_i),
-          .ce_i   (col_ce[b][c]),
+          .ce_i   (col_ce[b][c] && rst_ni),
           .we_i   (bank_we[b]),
           .addr_i (bank_row[b]),
           .wdata_i(bank_wdata[b]),

@@ -451,13 +451,16 @@ module sy_dma_slave
   // ASSERTIONS
 `ifndef SYNTHESIS
   // handshakes of the master
+  // A master reset with the core drops its valids when rst_ni falls, up to
+  // two edges before this unit's reset, so only a valid that stays must keep
+  // its payload here.
   `SY_ASSERT(aw_held,
-             s_axi_req_i.aw_valid && !s_axi_rsp_o.aw_ready |=> s_axi_req_i.aw_valid && $stable
+             s_axi_req_i.aw_valid && !s_axi_rsp_o.aw_ready |=> !s_axi_req_i.aw_valid || $stable
              (s_axi_req_i.aw))
-  `SY_ASSERT(w_held, s_axi_req_i.w_valid && !s_axi_rsp_o.w_ready |=> s_axi_req_i.w_valid && $stable
+  `SY_ASSERT(w_held, s_axi_req_i.w_valid && !s_axi_rsp_o.w_ready |=> !s_axi_req_i.w_valid || $stable
                      (s_axi_req_i.w))
   `SY_ASSERT(ar_held,
-             s_axi_req_i.ar_valid && !s_axi_rsp_o.ar_ready |=> s_axi_req_i.ar_valid && $stable
+             s_axi_req_i.ar_valid && !s_axi_rsp_o.ar_ready |=> !s_axi_req_i.ar_valid || $stable
              (s_axi_req_i.ar))
   `SY_ASSERT(aw_size_fits, s_axi_req_i.aw_valid |-> s_axi_req_i.aw.size <= 3'(BEAT_W))
   `SY_ASSERT(ar_size_fits, s_axi_req_i.ar_valid |-> s_axi_req_i.ar.size <= 3'(BEAT_W))

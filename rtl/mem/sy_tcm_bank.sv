@@ -74,12 +74,15 @@ module sy_tcm_bank #(
     end
   end
 
+  // The reset also gates the enable as data, on a timed path, so that the
+  // enable is low at the edge after the reset edge however late the clear
+  // reaches the request registers.
   sy_ram_sp #(
       .DEPTH(ROWS),
       .WIDTH(WIDTH)
   ) u_ram (
       .clk_i  (clk_i),
-      .ce_i   (ram_ce),
+      .ce_i   (ram_ce && rst_ni),
       .we_i   (ram_we),
       .addr_i (ram_row),
       .wdata_i(ram_wdata),
