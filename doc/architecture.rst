@@ -5,8 +5,10 @@ Stackyard-DSP is one parameterized core, ``sy_dsp``. The scalar side fetches,
 decodes and executes execute packets in order and forwards the vector part of
 each packet into the vector queue. The vector side drains the queue in order
 through its own pipeline. Both sides expose their latencies, so the hardware
-never interlocks on registers. One clock ``clk_i`` and one asynchronous
-active-low reset ``rst_ni`` run the whole block.
+never interlocks on registers. One clock ``clk_i`` runs the whole block. The
+asynchronous active-low reset ``rst_ni`` reaches the registers through a
+two-flop synchronizer, so they enter and leave reset on clock edges, while
+the handshake and pulse outputs are held low from the moment ``rst_ni`` falls.
 
 Builds
 ------

@@ -63,10 +63,13 @@ One SDC, ``syn/sy_dsp.sdc``, serves synthesis and layout of every block.
   from there on the recovery and removal checks of every register are timed
   from the reset synchronizer.
 - At the top, ``rst_ni`` stays a false path through layout. It is
-  asynchronous and reaches only the reset synchronizer, whose clear arcs would
-  otherwise carry its port delay into the removal checks of the whole tree. In
-  a unit laid out alone, ``rst_ni`` is the synchronized reset and is timed
-  from the clock tree on like any other input.
+  asynchronous and reaches only the reset synchronizer, where the first stage
+  of the core's reset samples it and the port reset flop takes it on its
+  clear. The core's reset tree starts at the second stage, a clock-launched
+  flop, so its recovery and removal checks and the TCM enables that it gates
+  as data are timed from the clock. In a unit laid out alone, ``rst_ni`` is
+  the synchronized reset and is timed from the clock tree on like any other
+  input.
 
 There are no multicycle paths and no other false paths.
 

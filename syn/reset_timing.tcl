@@ -7,8 +7,9 @@ if {[llength $reset_pins] > 0} {
 }
 
 # At the top, rst_ni is asynchronous and reaches only the reset synchronizer,
-# whose clear arcs would carry it into the whole tree, so it stays false. In a
-# unit, rst_ni is the synchronized reset and is timed like any input.
+# on the data pin of the first stage of the core's reset and on the clear of
+# the port reset flop, so it stays false. In a unit, rst_ni is the
+# synchronized reset and is timed like any input.
 set reset_port [get_ports -quiet rst_ni]
 if {[llength $reset_port] > 0 && [llength [get_cells -quiet u_rst_sync*]] == 0} {
   unset_path_exceptions -from $reset_port

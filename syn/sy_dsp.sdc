@@ -50,6 +50,8 @@ if {[llength $trace_ports] > 0} {
 
 # RESET
 # rst_ni is asynchronous at the top and reaches only the reset synchronizer.
+# The core's reset leaves it from a flop clocked by clk, so its paths into the
+# TCM enables, which it gates as data, are timed like any data path.
 # The reset net is unbuffered until placement builds its tree, so only data
 # pins are timed before then. The layout drops the exception on the clear and
 # preset pins before the clock tree step (reset_timing.tcl), and in a unit,
