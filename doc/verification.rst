@@ -600,7 +600,10 @@ that build, on a shared and heavily loaded machine (``make test`` before the
 set was introduced, ``cpu_times.txt`` in its work folder). They check features
 whose logic does not change between the widths above, and they run on the
 small and large builds. Naming them in ``TESTS`` runs them on the mid-span
-build as well.
+build as well. One of them, ``br_target_wrap``, goes with ``br_pc_wrap`` and
+faults in each delay packet of a B or BR whose target lies past the top of the
+ITCM, then checks that the EBT the handler reads holds that target modulo
+``ITCM_BYTES``.
 
 Targets
 -------
