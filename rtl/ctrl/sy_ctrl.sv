@@ -420,7 +420,7 @@ module sy_ctrl
         epc_q <= ex_pkt_i.pc;
         ecause_q <= exc_cause;
         eaddr_q <= exc_addr;
-        ebt_q <= (br_count_i != '0) ? br_target_i : '0;
+        ebt_q <= (br_count_i != '0) ? (br_target_i & PC_MASK) : '0;
         ebd_q <= br_count_i;
         csr_q[CSR_EPGIE] <= csr_q[CSR_GIE];
         csr_q[CSR_GIE] <= 1'b0;
