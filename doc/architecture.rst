@@ -208,15 +208,18 @@ with its registers in ``sy_fetch_loop_state``), the loop buffer
 
 Slots are taken in execution order, as the instruction set counts them. PA
 keeps the capture pointer, and each loop remembers the slot of its start
-packet for its back-edges. A packet in a loop region that the loop buffer
-does not hold at its slot is read from the fetch buffer and captured there,
-so a pass that takes another path than the one before records over it. The
-pointer past slot 31 raises the loop-overflow exception. A setup with count
-0 runs in PA as a loop with count 1, and its end packet writes LC to the 0
-that it already holds. Captures of packets that a flush discards are
-dropped, because those packets never ran. A halt keeps the capture position
-of the oldest discarded packet, which PA stores by sequence tag for the
-packets in flight, and the flush that leaves the halt keeps it as well.
+packet for its back-edges. A packet in a loop region that the loop buffer does
+not hold at its slot is read from the fetch buffer and captured there, so a
+pass that takes another path than the one before records over it. The pointer
+past slot 31 raises the loop-overflow exception. Such a packet waits in PA
+while a loop-register move is in flight, because after a move to LS it raises
+none. A setup with count 0 runs in PA as a loop with count 1, and its end
+packet writes LC to the 0 that it already holds. Captures of packets that a
+flush discards are dropped, because those packets never ran. A halt keeps the
+capture position of the oldest discarded packet, which PA stores by sequence
+tag for the packets in flight, and the flush that leaves the halt keeps it as
+well. The position includes the state of a pass after a move to LS, because a
+halt does not end that pass.
 
 Neither buffer follows DMA writes. We keep the copies as the rules of the
 instruction set allow and drop them at the points the rules name:
@@ -252,11 +255,26 @@ A move to LS is read in EX1, so F0 fetches the new start a cycle after the
 commit, below the side-buffer read of interrupt entry. With the move 4
 packets before the end packet the start reaches EX1 right after it. The
 rest of the pass runs from the loop buffer against the old start, without
-capture, and the next pass is recorded from the slot of the new start. A
-move to an earlier LE keeps the loop buffer. When the new end lies before
-the line of the last packet taken from the fetch buffer, F0 fetches the
-lines after it in the same way, because the slots after the new end may
-hold other packets.
+capture, and the next pass is recorded from the slot of the new start.
+
+A move to an earlier LE keeps the loop buffer. When the new end lies before
+the line of the last packet taken from the fetch buffer, F0 fetches the lines
+after it in the same way, because the slots after the new end may hold other
+packets.
+
+A move to LS that keeps the start leaves its pass recorded up to the first
+packet that runs from the fetch buffer after the commit, and the next pass
+replays that head from the loop buffer. The lines of the packets after it have
+been popped by then, so PA keeps the line of that packet, and the back-edge of
+its loop, when that is the outermost live loop, sends F0 there. F0 takes this
+steer in the next cycle, below a moved boundary, and empties the fetch buffer,
+because the packets of the head come from the loop buffer and the lines it
+holds are the end and exit lines of the pass before. Taken later, the steer
+keeps lines as for a moved boundary. A packet in the steered lines waits for
+them rather than fetching again. A taken branch or a setup drops the steer.
+The lines arrive in time when the head is at least 2 packets longer than the
+ITCM wait of the fetch, which holds for a move in the third packet of the body
+or later.
 
 After a return into the body of a live loop, and after a move to LS once
 the pass it came in has ended, the outermost live loop neither reads nor

@@ -261,3 +261,33 @@ now run against that rule.
      - medium
      - A move to LS must come 7 packets before the end packet it affects (4 plus the fetch's wait of 3 cycles), and the model flags a shorter distance. The arbiter is unchanged.
      - ``loop_ls_move_seven`` (moves to LS0 and LS1 at 7 packets, the new start in the loop buffer, ahead of the old start and in neither buffer, with and without DMA writes on the ITCM banks, every back-edge timed), ``loop_ls_move_contended`` and ``loop_ls_move_far`` (shorter moves, flagged)
+   * - 49
+     - Proposed change, a steer of F0 to the unrecorded rest of a body at the back-edge after a move to LS that keeps the start: with the move in the first or second packet the head runs out before the steered line arrives behind the DMA, and the miss refetches and flushes that line, so the pass loses 3 to 6 cycles.
+     - medium
+     - A packet in the lines of a waiting steer waits for them instead of refetching. The remaining wait of 1 or 2 cycles with a head of 3 or 4 packets is a known issue.
+     - none in the suite yet
+   * - 50
+     - Proposed change: an inner setup in the unrecorded outer tail, and a move to LE after the first unrecorded packet, cleared the record of that packet, so the next pass refetched it.
+     - medium
+     - Only the end packet of the moved loop, a setup of that loop and a setup outside its body end the record, and the steer is judged at the back-edge whether or not the restart has ended.
+     - none in the suite yet
+   * - 51
+     - Proposed change: the steer kept the three lines at the head of the fetch buffer, which are the end line and exit lines of the pass before, so a moved boundary later in the next pass dropped the steered lines.
+     - medium
+     - The steer taken in the cycle after the back-edge empties the fetch buffer. A moved boundary wins over a waiting steer, which is then dropped (known issue).
+     - none in the suite yet
+   * - 52
+     - A halt inside the pass after a move to LS ended that pass, so the resumed packets were recorded where the instruction set records nothing until the next back-edge.
+     - high
+     - The capture position kept across a halt includes the restart and the record of the first unrecorded packet.
+     - none in the suite yet
+   * - 53
+     - A packet that ran after a committed move to LS could take the 33rd slot, because it left PA before the commit, and raised the loop-overflow exception.
+     - high
+     - A packet past the last slot waits in PA while a loop-register move is in flight. The two packets that leave PA before the commit are still recorded (known issue).
+     - none in the suite yet
+   * - 54
+     - The review of this change also worked about thirty cases without a fault, among them interrupts and exceptions in either pass, returns into the head, taken branches in the head, the last pass and the one before it, moves to LC, two moves to LS in one pass and DMA writes into the tail before and after the steer.
+     - none
+     - No fault found.
+     - none in the suite yet

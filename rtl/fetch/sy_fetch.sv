@@ -88,6 +88,11 @@ module sy_fetch
   logic                             landed;
   logic                             steer;
   logic [ LINE_AW-1:0]              steer_line;
+  logic                             rest_steer;
+  logic [ LINE_AW-1:0]              rest_line;
+  logic                             rest_drop;
+  logic                             rest_wait;
+  logic [ LINE_AW-1:0]              rest_wait_line;
 
   assign dma_line = itcm_dma_req_i.addr[LINE_SHIFT+:LINE_AW];
 
@@ -118,6 +123,11 @@ module sy_fetch
       .landed_o       (landed),
       .steer_o        (steer),
       .steer_line_o   (steer_line),
+      .rest_steer_o   (rest_steer),
+      .rest_line_o    (rest_line),
+      .rest_drop_o    (rest_drop),
+      .rest_wait_i    (rest_wait),
+      .wait_line_i    (rest_wait_line),
       .vec_next_pc_i  (vec_next_pc),
       .vec_branch_i   (vec_branch_q),
       .vec_seq_o      (vec_seq),
@@ -153,6 +163,9 @@ module sy_fetch
   logic               fetch_to_buffer;
   logic               fetch_gnt;
   logic               steer_q;  // a moved loop boundary waits for F0
+  logic               steer_rest_q;  // or the rest of a body after a back-edge
+  logic               rest_fresh_q;  // and was raised in the last cycle
+  logic               rest_now;
   logic [LINE_AW-1:0] steer_line_q;
   logic               steer_now;
   logic               refill_want;  // a dead copy in the stream can be read again in place
@@ -160,11 +173,13 @@ module sy_fetch
   logic               refill_pair;  // and the entry after it holds the next line
   logic               refill_now;
   logic               refill_take;
+  logic               branch_taken;
 
-  assign target_now = target_fetch && !redirect_i.valid;
-  assign flush      = redirect_i.valid || (resteer && !target_fetch);
-  assign truncate   = target_now || steer_now;
-  assign seq_room   = fb_count_q <= (FB_AW + 1)'(FB_LINES - 2);
+  assign branch_taken = commit_i.valid && commit_i.br_taken;
+  assign target_now   = target_fetch && !redirect_i.valid;
+  assign flush        = redirect_i.valid || (resteer && !target_fetch);
+  assign truncate     = target_now || steer_now;
+  assign seq_room     = fb_count_q <= (FB_AW + 1)'(FB_LINES - 2);
 
   always_comb begin
     jump      = 1'b0;
@@ -213,18 +228,37 @@ module sy_fetch
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      rest_fresh_q <= 1'b0;
+    end else begin
+      rest_fresh_q <= rest_steer && !steer_q && !steer && !redirect_i.valid;
+    end
+  end
+
+  // A steer to the rest of a loop body yields to a committed move. A taken
+  // branch, whose target lines it would flush, and a setup drop it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       steer_q      <= 1'b0;
+      steer_rest_q <= 1'b0;
       steer_line_q <= '0;
     end else if (redirect_i.valid) begin
       steer_q <= 1'b0;
     end else if (steer) begin
       steer_q      <= 1'b1;
+      steer_rest_q <= 1'b0;
       steer_line_q <= steer_line;
-    end else if (steer_now && !target_now) begin
+    end else if (rest_steer && !steer_q) begin
+      steer_q      <= 1'b1;
+      steer_rest_q <= 1'b1;
+      steer_line_q <= rest_line;
+    end else if ((steer_now && !target_now) || (steer_rest_q && (branch_taken || rest_drop))) begin
       steer_q <= 1'b0;
     end
   end
 
+  assign rest_now        = steer_now && steer_rest_q && rest_fresh_q && !target_now;
+  assign rest_wait       = steer_q && steer_rest_q;
+  assign rest_wait_line  = steer_line_q;
   assign fetch_req       = target_now || early_req;
   assign fetch_line      = target_now ? target_line : early_line;
   assign fetch_to_buffer = target_now || early_to_buffer;
@@ -359,8 +393,12 @@ module sy_fetch
   assign head_d = fb_head_q + pop[FB_AW-1:0];
   assign count_left = fb_count_q - pop;
 
+  // In the cycle after the back-edge the packets still to leave PA come from
+  // the loop buffer, and the head of the fetch buffer is the end line of the
+  // pass before, so a steer to the rest of the body keeps no line. Taken
+  // later, it keeps lines like any steer.
   always_comb begin
-    if (flush) begin
+    if (flush || rest_now) begin
       count_base = '0;
     end else if (truncate && count_left > (FB_AW + 1)'(KEEP_LINES)) begin
       count_base = (FB_AW + 1)'(KEEP_LINES);
@@ -396,9 +434,6 @@ module sy_fetch
   // commit, such as the target, is not. PA reports the landing from a
   // register, in the cycle in which the target is looked up, to keep its
   // lookup off this port. Only a later fetch into the entry clears the marks.
-  logic branch_taken;
-
-  assign branch_taken = commit_i.valid && commit_i.br_taken;
   assign fb_dead = fb_dead_q | (fb_written_q & fb_before_q & {FB_LINES{landed}});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -639,6 +674,7 @@ module sy_fetch
   `SY_ASSERT_NEVER(refill_with_allocation, refill_take && fetch_to_buffer)
   `SY_COVER(dead_copy_refilled, fetch_gnt && refill_take)
   `SY_COVER(moved_boundary_fetched, fetch_gnt && steer_now && !target_now)
+  `SY_COVER(rest_of_body_fetched, fetch_gnt && steer_now && steer_rest_q && !target_now)
 `endif
 
 endmodule

@@ -18,6 +18,7 @@ module sy_fetch_loop
     input logic emit_i,  // the packet leaves PA
     input logic buffered_i,  // it was read from the loop buffer
     input logic branch_lands_i,  // a branch target follows it
+    input logic branch_open_i,  // a taken branch has delay packets left
     input logic setup_i,  // pre-decoded LOOP or LOOPI
     input logic setup_n_i,
     input logic setup_imm_i,
@@ -53,6 +54,9 @@ module sy_fetch_loop
     output logic [1:0][LINE_AW-1:0] follow_start_o,
     output logic steer_o,  // a committed move sends F0 to a new loop boundary
     output logic [LINE_AW-1:0] steer_line_o,
+    output logic rest_steer_o,  // a back-edge sends F0 to the unrecorded rest of the body
+    output logic [LINE_AW-1:0] rest_line_o,
+    output logic rest_drop_o,  // a setup leaves PA, so a waiting steer to the rest is dropped
     // pipeline
     // The branch fields of the commit bundle are used by packet assembly.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -74,6 +78,7 @@ module sy_fetch_loop
   logic [1:0][1:0] pend_count_q;
   logic [1:0] hold_q;
   logic move_wait;
+  logic move_flight;
   logic start_moved;
   logic end_moved;
   logic restart_q;  // a start moved, the pass runs on to its end
@@ -84,6 +89,10 @@ module sy_fetch_loop
   logic [1:0] restarting;
   logic suspend_q;  // a return landed in a body, nothing is recorded
   logic suspend_n_q;  // in the body of this loop, the outermost live one
+  logic rest_q;  // a packet of the restarted pass ran unrecorded from the fetch buffer
+  logic rest_n_q;  // in the pass of this loop
+  logic [XLEN-1:0] rest_from_q;  // whose start was this before the move
+  logic [LINE_AW-1:0] rest_line_q;  // line of the first such packet
   logic [1:0] suspended;
   fetch_place_t place;  // capture position before the packet in PA
   fetch_place_t kept;  // and before the oldest packet that a flush discards
@@ -189,8 +198,11 @@ module sy_fetch_loop
 
   // An end packet waits while a setup or a move that can still change its
   // loop is in flight, because the queue runs up to three packets ahead of EX1.
+  // A packet past the last slot waits for the moves in flight as well,
+  // because one of them may be a move to LS, after which it raises no overflow.
   assign stall_o = |(end_hit & (hold_q | ~{loop_q[1].known, loop_q[0].known})) || |old_end_hit ||
-                   (setup_i && pend_count_q[setup_n_i] == 2'd2) || move_wait;
+                   (setup_i && pend_count_q[setup_n_i] == 2'd2) || move_wait ||
+                   (in_region && !slot_free && !restart_q && move_flight);
 
   assign count_write_o = count_write;
   assign count_o = count_dec;
@@ -383,6 +395,10 @@ module sy_fetch_loop
     place.slot      = slot_q;
     place.suspend   = suspend_q;
     place.suspend_n = suspend_n_q;
+    place.restart   = restart_q;
+    place.restart_n = restart_n_q;
+    place.rest      = rest_q;
+    place.rest_n    = rest_n_q;
     for (int n = 0; n < 2; n++) begin
       place.started[n]    = loop_q[n].started;
       place.start_slot[n] = loop_q[n].slot;
@@ -437,7 +453,8 @@ module sy_fetch_loop
       .middle_o          (middle_q),
       .pend_count_o      (pend_count_q),
       .hold_o            (hold_q),
-      .move_wait_o       (move_wait)
+      .move_wait_o       (move_wait),
+      .move_flight_o     (move_flight)
   );
 
   // FETCH STREAM MARK
@@ -499,18 +516,24 @@ module sy_fetch_loop
     end
   end
 
-  assign restart_end = restart_q && (flush_i || (emit_i && (end_hit[restart_n_q] ||
-                                                            !in_body[restart_n_q] || setup_i)));
+  assign restart_end = restart_q && emit_i &&
+                       (end_hit[restart_n_q] || !in_body[restart_n_q] || setup_i);
 
+  // A halt does not end the pass, so its flush and the one that leaves it
+  // restore the restart of the oldest discarded packet. A move that commits
+  // in the cycle of a halt is older than every packet that it discards.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       restart_q      <= 1'b0;
       restart_n_q    <= 1'b0;
       restart_from_q <= '0;
-    end else if (start_moved && !flush_i) begin
+    end else if (start_moved && (!flush_i || flush_keep_i)) begin
       restart_q      <= 1'b1;
       restart_n_q    <= moved_loop;
       restart_from_q <= moved_from;
+    end else if (flush_i) begin
+      restart_q   <= flush_keep_i && kept.restart;
+      restart_n_q <= kept.restart_n;
     end else if (restart_end) begin
       restart_q <= 1'b0;
     end
@@ -521,13 +544,60 @@ module sy_fetch_loop
   assign steer_o      = steer;
   assign steer_line_o = commit_i.creg_data[LINE_SHIFT+:LINE_AW];
 
+  // UNRECORDED REST OF THE BODY
+  // A move to LS that keeps the start leaves its pass recorded only up to the
+  // first packet that ran from the fetch buffer after the commit. The next
+  // pass replays that head and then needs the lines of the rest, which this
+  // pass has popped, so its back-edge sends F0 to the first of them. An inner
+  // move suspends the outer loop and gets no steer.
+  // The end packet of the moved loop, a setup of it and a setup outside its
+  // body end the record, but a setup of the inner loop inside it does not.
+  logic rest_n;
+  logic rest_first;
+  logic rest_done;
+
+  assign rest_n = rest_q ? rest_n_q : restart_n_q;
+  assign rest_first = emit_i && restart_q && in_region && !buffered_i && !rest_q;
+  assign rest_done  = emit_i && ((rest_n ? take1 : end_hit[0]) ||
+                                 (setup_i && (setup_n_i == rest_n || !in_body[rest_n])));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rest_q      <= 1'b0;
+      rest_n_q    <= 1'b0;
+      rest_from_q <= '0;
+      rest_line_q <= '0;
+    end else begin
+      if (flush_i) begin
+        rest_q   <= flush_keep_i && kept.rest;
+        rest_n_q <= kept.rest_n;
+      end else if (rest_done) begin
+        rest_q <= 1'b0;
+      end else if (rest_first) begin
+        rest_q   <= 1'b1;
+        rest_n_q <= restart_n_q;
+      end
+      if (rest_first) begin
+        rest_from_q <= restart_from_q;
+        rest_line_q <= pc_i[LINE_SHIFT+:LINE_AW];
+      end
+    end
+  end
+
+  // Only a committed taken branch with delay packets left blocks the steer.
+  assign rest_steer_o = rest_q && emit_i && (rest_n_q ? back1 : back0) && rest_n_q == outer &&
+                        !suspend_q && loop_q[rest_n_q].start == rest_from_q && !setup_i &&
+                        !branch_open_i;
+  assign rest_line_o = rest_line_q;
+  assign rest_drop_o = emit_i && setup_i;
+
   // ASSERTIONS
 `ifndef SYNTHESIS
   logic [1:0] known;
 
   assign known = {loop_q[1].known, loop_q[0].known};
 
-  `SY_ASSERT_KNOWN(state_known, {slot_q, stream_line_q, tail_q, restart_q})
+  `SY_ASSERT_KNOWN(state_known, {slot_q, stream_line_q, tail_q, restart_q, rest_q})
   `SY_ASSERT(pointer_in_range, slot_q <= SP_W'(LOOP_SLOTS))
   `SY_ASSERT(slot_from_two, cur_slot == (slot_zero ? SP_W'(0) : slot_q))
   `SY_ASSERT_NEVER(decision_while_held, emit_i && stall_o)
@@ -539,6 +609,7 @@ module sy_fetch_loop
   `SY_COVER(end_move_steers, steer && end_moved)
   `SY_COVER(return_into_body, ret && (live[0] || live[1]))
   `SY_COVER(suspended_back_edge, suspend_q && emit_i && back)
+  `SY_COVER(rest_of_body_steers, rest_steer_o)
 `endif
 
 endmodule

@@ -50,7 +50,8 @@ module sy_fetch_loop_state
     output fetch_loop_t [1:0] middle_o,  // between two provisional setups
     output logic [1:0][1:0] pend_count_o,
     output logic [1:0] hold_o,  // a setup or move in flight may change the loop
-    output logic move_wait_o  // the packet in PA waits for a move
+    output logic move_wait_o,  // the packet in PA waits for a move
+    output logic move_flight_o  // a loop-register move has left PA and not committed
 );
 
   fetch_loop_t [1:0] loop_q;
@@ -339,11 +340,12 @@ module sy_fetch_loop_state
     end
   end
 
-  assign loop_o       = loop_q;
-  assign saved_o      = saved_q;
-  assign middle_o     = middle_q;
-  assign pend_count_o = pend_count_q;
-  assign hold_o       = hold_q;
+  assign loop_o        = loop_q;
+  assign saved_o       = saved_q;
+  assign middle_o      = middle_q;
+  assign pend_count_o  = pend_count_q;
+  assign hold_o        = hold_q;
+  assign move_flight_o = |move_flight_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

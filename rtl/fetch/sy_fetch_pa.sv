@@ -36,6 +36,11 @@ module sy_fetch_pa
     output logic [1:0][LINE_AW-1:0] follow_start_o,
     output logic steer_o,
     output logic [LINE_AW-1:0] steer_line_o,
+    output logic rest_steer_o,
+    output logic [LINE_AW-1:0] rest_line_o,
+    output logic rest_drop_o,
+    input logic rest_wait_i,  // F0 has yet to take a steer to the rest of a body
+    input logic [LINE_AW-1:0] wait_line_i,
     // side-buffer packet
     input logic [XLEN-1:0] vec_next_pc_i,
     input logic vec_branch_i,
@@ -301,6 +306,7 @@ module sy_fetch_pa
       .emit_i        (emit),
       .buffered_i    (lb_hit),
       .branch_lands_i(eff_left == 2'd1),
+      .branch_open_i (eff_left != 2'd0),
       .setup_i       (is_setup),
       .setup_n_i     (setup_n),
       .setup_imm_i   (setup_imm),
@@ -333,6 +339,9 @@ module sy_fetch_pa
       .follow_start_o (follow_start_o),
       .steer_o        (steer_o),
       .steer_line_o   (steer_line_o),
+      .rest_steer_o   (rest_steer_o),
+      .rest_line_o    (rest_line_o),
+      .rest_drop_o    (rest_drop_o),
       .commit_i       (commit_i),
       .loop_state_i   (loop_state_i),
       .flush_i        (redirect_i.valid),
@@ -488,8 +497,14 @@ module sy_fetch_pa
                       (fetch_line_i != pc_line || fb_count_i > (FB_AW + 1)'(FB_LINES - 2));
   assign miss_next = found && line_valid && crosses &&
                      (next_in_use ? !next_tag_ok : fetch_line_i != pc_line + LINE_AW'(1));
+  // A packet whose line a waiting steer to the rest of a body will bring
+  // waits for it, because a refetch would flush that line again.
+  logic rest_wait;
+
+  assign rest_wait = rest_wait_i &&
+                     (pc_line == wait_line_i || pc_line == wait_line_i + LINE_AW'(1));
   assign resteer_d = run_i && !resteer_q && !redirect_i.valid && !branch_commit && !late_pc_q &&
-                     !lb_hit && (miss_first || miss_next);
+                     !lb_hit && !rest_wait && (miss_first || miss_next);
   assign resteer_o = resteer_q;
   assign resteer_line_o = pc_line;
   assign target_fetch_o = !redirect_i.valid &&

@@ -340,6 +340,10 @@ package sy_pkg;
     logic [1:0][LOOP_SLOT_W-1:0] start_slot;
     logic                        suspend;     // the pass records nothing
     logic                        suspend_n;
+    logic                        restart;     // a move to LS has committed in the pass
+    logic                        restart_n;
+    logic                        rest;        // and a packet of the pass ran unrecorded
+    logic                        rest_n;
   } fetch_place_t;
 
   typedef struct packed {
