@@ -311,3 +311,33 @@ now run against that rule.
      - low
      - The interface says so.
      - none (interface text)
+   * - 59
+     - Proposed change, a steer of F0 to the unrecorded rest of a body at the back-edge after a move to LS that keeps the start: with the move in the first or second packet the head runs out before the steered line arrives behind the DMA, and the miss refetches and flushes that line, so the pass loses 3 to 6 cycles.
+     - medium
+     - A packet in the lines of a waiting steer waits for them instead of refetching. The remaining wait of 1 or 2 cycles with a head of 3 or 4 packets is a known issue.
+     - ``loop_ls_move_every`` (move 7 packets before the end, with and without DMA writes); no test of the residual with the move in the first two packets
+   * - 60
+     - Proposed change: an inner setup in the unrecorded outer tail, and a move to LE after the first unrecorded packet, cleared the record of that packet, so the next pass refetched it.
+     - medium
+     - Only the end packet of the moved loop, a setup of that loop and a setup outside its body end the record, and the steer is judged at the back-edge whether or not the restart has ended.
+     - ``loop_ls_move_nested``, ``loop_ls_le_move``
+   * - 61
+     - Proposed change: the steer kept the three lines at the head of the fetch buffer, which are the end line and exit lines of the pass before, so a moved boundary later in the next pass dropped the steered lines.
+     - medium
+     - The steer taken in the cycle after the back-edge empties the fetch buffer. A moved boundary wins over a waiting steer, which is then dropped (known issue).
+     - ``loop_ls_move_seven``, ``loop_ls_move_nested``
+   * - 62
+     - A halt inside the pass after a move to LS ended that pass, so the resumed packets were recorded where the instruction set records nothing until the next back-edge.
+     - high
+     - The capture position kept across a halt includes the restart and the record of the first unrecorded packet.
+     - ``loop_ls_move_halt``
+   * - 63
+     - A packet that ran after a committed move to LS could take the 33rd slot, because it left PA before the commit, and raised the loop-overflow exception.
+     - high
+     - A packet past the last slot waits in PA while a loop-register move is in flight. The two packets that leave PA before the commit are still recorded (known issue).
+     - ``loop_ls_move_overflow``
+   * - 64
+     - The review of this change also worked about thirty cases without a fault, among them interrupts and exceptions in either pass, returns into the head, taken branches in the head, the last pass and the one before it, moves to LC, two moves to LS in one pass and DMA writes into the tail before and after the steer.
+     - none
+     - No fault found.
+     - ``loop_ls_move_every``, ``loop_ls_move_exit_branch``, ``loop_ls_move_top``
