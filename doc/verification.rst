@@ -552,7 +552,7 @@ Mid-span build
 ~~~~~~~~~~~~~~
 
 The mid-span build is not shipped. It is checked so that no width or size is
-hard-wired to the values of the small or large build, and a set of 35 tests
+hard-wired to the values of the small or large build, and a set of 36 tests
 and the random programs is enough for that. The set is ``TESTS_mid`` in the
 Makefile, and every parameter in which the build differs is exercised by
 several of its tests:
@@ -594,7 +594,7 @@ several of its tests:
      - seeds 1 to 8
      - ``random_prog``
 
-The other 68 tests do not run on the mid-span build in ``make test``. With
+The other 98 tests do not run on the mid-span build in ``make test``. With
 seed 1 they took 879 s of the 1,421 s of CPU time that every test took on
 that build, on a shared and heavily loaded machine (``make test`` before the
 set was introduced, ``cpu_times.txt`` in its work folder). They check features
@@ -625,7 +625,7 @@ Targets
      - the mid-span geometry
    * - ``make test``
      - every top-level test and kernel with seed 1 on the small and large builds and the mid-span set on the mid-span build, with the random programs on seeds 1 to 8, on the simulator, checked against the model
-     - other seeds, the 68 tests outside the mid-span set on that build, coverage
+     - other seeds, the 98 tests outside the mid-span set on that build, coverage
    * - ``make random``
      - random programs with seeds 1 to 8 on the three builds
      - interrupts, exceptions or DMA traffic, which the generator does not produce
