@@ -116,9 +116,9 @@ module tb_port_checks
     end
 
   // RESET
-  // No port may take or offer a transfer while the core is in reset. At power-on
-  // the registers reach their reset values at the first clock edge, because a
-  // reset that is low from the start gives the internal reset no falling edge.
+  // No port may take or offer a transfer while rst_ni is low. At power-on the
+  // port reset acts from the first clock edge, because a reset that is low from
+  // the start gives it no falling edge.
   bit powered;
   int unsigned edges = 0;
   always @(posedge clk_i) begin
