@@ -102,7 +102,7 @@ def main():
     (out / "sy_dsp_gates.v").write_text(netlist.replace("module sy_dsp(", "module sy_dsp_gates(", 1))
 
     # FILE LISTS
-    sources = []
+    sources = ["+define+SY_RTL_TOP=sy_dsp_rtl"]
     for line in (rtl_dir / "sy_dsp.f").read_text().splitlines():
         word = line.strip()
         if not word or word.startswith("//"):

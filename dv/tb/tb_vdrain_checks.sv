@@ -89,8 +89,13 @@ module tb_vdrain_checks
 
 endmodule
 
+// The gate-level twin renames the RTL top, whose signals these checks read.
+`ifndef SY_RTL_TOP
+`define SY_RTL_TOP sy_dsp
+`endif
+
 `ifndef FORMAL
-bind sy_dsp tb_vdrain_checks #(
+bind `SY_RTL_TOP tb_vdrain_checks #(
     .VLEN      (VLEN),
     .DTCM_BANKS(DTCM_BANKS)
 ) u_vdrain_checks (
