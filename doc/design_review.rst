@@ -180,7 +180,7 @@ now run against that rule.
      - Proposed change: the strided byte addresses are registered as a bank position, a carry and two row parts, and the row parts are added in the address cycle. In the small build the oldest-byte search covers only 16 bytes, so the row add (11 bits) becomes the later input of the row compare, and the plan timed only the large unit.
      - medium
      - Measured before the change was taken. The first form, with the row parts registered once per term, put the row add on the worst address-cycle path of the large unit (-229.0 ps by the ideal clock). The built form registers the row parts per byte and sums the position of each byte in both slots ahead of the slot choice, and its worst address-cycle path starts at a bank bit again, as before the change (-65.1 ps against -68.8 ps). In the small build whole the row add does reach the selected bytes, as the case says, and their worst slack falls from 392.7 ps to 74.0 ps by the ideal clock, still met. The same run shows its expansion endpoints worse from the queue read pointer (-92.6 ps against -13.5 ps), which is listed as a known issue.
-     - ``make build/synth/large/sy_vlsu/run.ok`` and ``make build/synth/small/sy_dsp/run.ok`` before and after the change (Timing, Synthesis); the small build was not laid out whole again
+     - ``make build/synth/large/sy_vlsu/run.ok`` and ``make build/synth/small/sy_dsp/run.ok`` before and after the change
    * - 33
      - Proposed change, as case 32: the worked strided store (half elements from 0x4 with stride -6 on the large build) was given 2 beats ending in t+3. Every bank word it writes is partial, and the next row of banks 0 and 8 to 15 lies in the same bank, so the merge cycle holds the second beat until t+4.
      - low
@@ -200,7 +200,7 @@ now run against that rule.
      - Proposed change: the MAC multiplier select of VMACS and VMACB moves from the issue stage into the VR operand logic of the MAC, with no register moved. The review found no functional fault in the cases it worked (VMACS, VMACB and VMAC back to back on one accumulator, each after a write to its ``vb``, ``.new`` lane numbers, a load-store stall in the issue cycle, SYNC on a VMOVA result, flush, interrupt entry and reset with MAC ops in flight). The plan would close the setup miss of the issue stage on that block's layout alone, which no longer holds the path, while the MAC is laid out only with 128-bit vectors, where the select has 8 lanes instead of 64.
      - low
      - The full-size runs were added: synthesis of the large MAC with the worst paths from ``scalar_i`` and ``b_i`` to its V1 registers, synthesis of the large ``sy_vissue``, the layout and both equivalence steps of the MAC with 128-bit vectors beside those of the issue stage, the old and new RTL of ``sy_vissue`` proved equal with 128-bit, 256-bit and 512-bit vectors, and the old RTL proved against the netlist of the new one at full size. The small build whole was synthesized before and after the change. The netlists differ, so its layout of an earlier commit is no longer taken for this RTL.
-     - ``make build/synth/large/sy_vmac/run.ok``, ``make build/synth/large/sy_vissue/run.ok``, ``make build/pnr/large-v128/sy_vmac/flow.ok``, ``make build/equiv/large-v128/sy_vmac/equiv.ok``, ``make build/equiv/large/sy_vissue_stage/equiv.ok``, ``make build/synth/small/sy_dsp/run.ok``, the equivalence of the old and new ``sy_vissue`` (Timing, section Issue stage without the MAC select), and ``vmac``, ``fir``, ``fir_dma`` and the kernel tests
+     - ``make build/synth/large/sy_vmac/run.ok``, ``make build/synth/large/sy_vissue/run.ok``, ``make build/pnr/large-v128/sy_vmac/flow.ok``, ``make build/equiv/large-v128/sy_vmac/equiv.ok``, ``make build/equiv/large/sy_vissue_stage/equiv.ok``, ``make build/synth/small/sy_dsp/run.ok``, the equivalence of the old and new ``sy_vissue`` through their netlists, and ``vmac``, ``fir``, ``fir_dma`` and the kernel tests
    * - 37
      - Proposed change, the ITCM write rule without write marks: a poll loop keeps lines L and L+1 in the fetch buffer, the DMA writes L+1 and responds, and a taken ``B X`` into L+1 finds the resident copy and runs the old words after a redirect that followed the write. An overlay of a loop that fell through is recorded from resident copies in the same way.
      - high
