@@ -195,6 +195,18 @@ def align(prog):
         emit(prog, isa.nop())
 
 
+def padded_loop(prog, params, loop, name, count_reg, pad, packets):
+    """LOOP setup at word pad of its fetch line, its two delay packets, then
+    one body packet labelled name_k for each op list of packets."""
+    while prog.addr % line_bytes(params) != 4 * pad:
+        emit(prog, isa.nop())
+    emit(prog, isa.loop(loop, f'{name}_0', f'{name}_{len(packets) - 1}', count_reg))
+    nops(prog, 2)
+    for k, ops in enumerate(packets):
+        prog.label(f'{name}_{k}')
+        emit(prog, *ops)
+
+
 def words(values, width):
     """Little-endian bytes of integers of width bytes."""
     return b''.join((int(v) & ((1 << (8 * width)) - 1)).to_bytes(width, 'little') for v in values)
@@ -480,3 +492,13 @@ def steady_loop_check(pairs, bodies, least=1):
                                 f'expected {least} or more')
         return problems
     return sim_check
+
+
+def steady_case(prog, pairs, bodies, least):
+    """Case that runs steady_loop_check on the (end, start) label pairs and on
+    the (name, length) bodies whose packets are labelled name_0 on."""
+    labels = prog.labels
+    addresses = [(labels[end], labels[start]) for end, start in pairs]
+    spans = [(name, {labels[f'{name}_{k}']: k for k in range(length)}) for name, length in bodies]
+    return Case(prog, sim_check=steady_loop_check(addresses, spans, least),
+                plusargs=[zero_backedge_arg(addresses), '+commit_trace'])

@@ -1,6 +1,5 @@
 from dv.model import isa
-from dv.tests.common import Case, emit, finish, line_bytes, nops, program, \
-    steady_loop_check, zero_backedge_arg
+from dv.tests.common import emit, finish, nops, padded_loop, program, steady_case
 
 COUNT = 100
 BODY = 12
@@ -10,8 +9,8 @@ EXIT = 10   # packet of the guarded branch out of the loop
 
 def build(params):
     prog = program(params)
-    line = line_bytes(params)
     pairs = []
+    bodies = []
 
     # LOOP0 moves LS0 to its own value in every pass. r25 counts the passes and
     # p2 is set only in the last, where the branch in p10 leaves the loop over
@@ -22,32 +21,17 @@ def build(params):
                            isa.movk(2, labels[f'{name}_0']), f'movk {name}'))
         emit(prog, isa.movk(23, COUNT))
         emit(prog, isa.movk(25, 0))
-        while prog.addr % line != 4 * pad:
-            emit(prog, isa.nop())
-        emit(prog, isa.loop(0, f'{name}_0', f'{name}_{BODY - 1}', 23))
-        nops(prog, 2)
-        for k in range(BODY):
-            prog.label(f'{name}_{k}')
-            if k == MOVE:
-                emit(prog, isa.mvc_to('ls0', 2))
-            elif k == 5:
-                emit(prog, isa.addi(25, 25, 1))
-            elif k == 7:
-                emit(prog, isa.cmpi(2, 25, COUNT, 'eq'))
-            elif k == EXIT:
-                emit(prog, isa.b(f'{name}_target', g=('p', 2)))
-            else:
-                emit(prog, isa.nop())
+        packets = [[isa.nop()] for _ in range(BODY)]
+        packets[MOVE] = [isa.mvc_to('ls0', 2)]
+        packets[5] = [isa.addi(25, 25, 1)]
+        packets[7] = [isa.cmpi(2, 25, COUNT, 'eq')]
+        packets[EXIT] = [isa.b(f'{name}_target', g=('p', 2))]
+        padded_loop(prog, params, 0, name, 23, pad, packets)
         nops(prog, 2)
         emit(prog, isa.addi(9, 9, 1))
         prog.label(f'{name}_target')
         emit(prog, isa.nop())
         pairs.append((f'{name}_{BODY - 1}', f'{name}_0'))
+        bodies.append((name, BODY))
     finish(prog)
-
-    labels = prog.labels
-    addresses = [(labels[end], labels[start]) for end, start in pairs]
-    bodies = [(start[:-2], {labels[f'{start[:-2]}_{k}']: k for k in range(BODY)})
-              for _, start in pairs]
-    return Case(prog, sim_check=steady_loop_check(addresses, bodies, COUNT - 1),
-                plusargs=[zero_backedge_arg(addresses), '+commit_trace'])
+    return steady_case(prog, pairs, bodies, COUNT - 1)
