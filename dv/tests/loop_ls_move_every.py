@@ -1,6 +1,6 @@
 from dv.model import isa
 from dv.tests.common import Case, const, emit, finish, itcm_rewrite_arg, line_bytes, nops, \
-    program, read_words, sim_lines, trace, zero_backedge_arg
+    padded_loop, program, read_words, sim_lines, trace, zero_backedge_arg
 
 COUNT = 300
 BODY = 12
@@ -26,20 +26,11 @@ def build(params):
             log = LOG + len(runs) * 4 * COUNT
             const(prog, 20, log)
             emit(prog, isa.movk(23, COUNT))
-            while prog.addr % line != 4 * pad:
-                emit(prog, isa.nop())
-            emit(prog, isa.loop(0, f'{name}_0', f'{name}_{BODY - 1}', 23))
-            nops(prog, 2)
-            for k in range(BODY):
-                prog.label(f'{name}_{k}')
-                if k == 0:
-                    emit(prog, isa.mvc_from(24, 'cyclo'))
-                elif k == 1:
-                    emit(prog, isa.st(24, 20, 1, pi=True), isa.mvc_from(2, 'ls0'))
-                elif k == MOVE:
-                    emit(prog, isa.mvc_to('ls0', 2))
-                else:
-                    emit(prog, isa.nop())
+            packets = [[isa.nop()] for _ in range(BODY)]
+            packets[0] = [isa.mvc_from(24, 'cyclo')]
+            packets[1] = [isa.st(24, 20, 1, pi=True), isa.mvc_from(2, 'ls0')]
+            packets[MOVE] = [isa.mvc_to('ls0', 2)]
+            padded_loop(prog, params, 0, name, 23, pad, packets)
             emit(prog, isa.nop())
             runs.append((name, log))
             if dma:

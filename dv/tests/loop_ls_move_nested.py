@@ -1,6 +1,5 @@
 from dv.model import isa
-from dv.tests.common import Case, emit, finish, line_bytes, nops, program, steady_loop_check, \
-    zero_backedge_arg
+from dv.tests.common import emit, finish, padded_loop, program, steady_case
 
 OUTER = 40
 INNER = 3
@@ -11,7 +10,6 @@ SETUP_AT = {'tail': 5, 'first': 3}  # outer packet of the inner setup
 
 def build(params):
     prog = program(params)
-    line = line_bytes(params)
     pairs = []
     bodies = []
 
@@ -26,30 +24,16 @@ def build(params):
             emit(prog, isa.Ref(lambda address, labels, name=name:
                                isa.movk(3, labels[f'{name}_0']), f'movk {name}'))
             emit(prog, isa.movk(23, OUTER))
-            while prog.addr % line != 4 * pad:
-                emit(prog, isa.nop())
-            emit(prog, isa.loop(1, f'{name}_0', f'{name}_{length - 1}', 23))
-            nops(prog, 2)
-            for k in range(length):
-                prog.label(f'{name}_{k}')
-                if k == 0:
-                    emit(prog, isa.mvc_to('ls1', 3))
-                elif k == setup:
-                    emit(prog, isa.loopi(0, f'{name}_{inner}',
-                                         f'{name}_{inner + INNER_BODY - 1}', INNER))
-                elif inner <= k < inner + INNER_BODY:
-                    emit(prog, isa.addi(5 + k % 4, 5 + k % 4, 1))
-                else:
-                    emit(prog, isa.nop())
+            packets = [[isa.nop()] for _ in range(length)]
+            packets[0] = [isa.mvc_to('ls1', 3)]
+            packets[setup] = [isa.loopi(0, f'{name}_{inner}',
+                                        f'{name}_{inner + INNER_BODY - 1}', INNER)]
+            for k in range(inner, inner + INNER_BODY):
+                packets[k] = [isa.addi(5 + k % 4, 5 + k % 4, 1)]
+            padded_loop(prog, params, 1, name, 23, pad, packets)
             emit(prog, isa.nop())
             pairs += [(f'{name}_{length - 1}', f'{name}_0'),
                       (f'{name}_{inner + INNER_BODY - 1}', f'{name}_{inner}')]
             bodies.append((name, length))
     finish(prog)
-
-    labels = prog.labels
-    addresses = [(labels[end], labels[start]) for end, start in pairs]
-    spans = [(name, {labels[f'{name}_{k}']: k for k in range(length)})
-             for name, length in bodies]
-    return Case(prog, sim_check=steady_loop_check(addresses, spans, INNER - 1),
-                plusargs=[zero_backedge_arg(addresses), '+commit_trace'])
+    return steady_case(prog, pairs, bodies, INNER - 1)
