@@ -40,32 +40,51 @@ def guard_problems(dtcm, what):
     return problems
 
 
-def build(params, seed=1):
+def guarded_program(params):
+    """The store loop, with the guard regions filled with their pattern."""
     prog = program(params)
     for base, size in GUARDS:
         prog.data(base, pattern(size, base))
     body(prog, params)
     finish(prog)
+    return prog
 
-    def sim_check(case_dir, result, params):
-        from dv.run_tests import read_dump
-        try:
-            problems = guard_problems(read_dump(case_dir / 'dtcm_out.hex', params['dtcm_bytes']),
-                                      'DTCM after the run')
-        except (OSError, ValueError) as error:
-            problems = [f'DTCM dump: {error}']
-        commits = [pc for _, kind, _, pc in trace(case_dir) if kind == 'commit']
-        starts = [index for index, pc in enumerate(commits) if pc == BOOT]
-        if len(starts) != 2:
-            problems.append(f'the program started {len(starts)} times, expected twice')
-        else:
-            last = commits[starts[1] - 1]
-            if not prog.labels['inner'] <= last <= prog.labels['end']:
-                problems.append(f'the reset came after the packet at {last:08x}, outside the store loop')
-        return problems
 
+def dump_problems(case_dir, params):
+    from dv.run_tests import read_dump
+    try:
+        return guard_problems(read_dump(case_dir / 'dtcm_out.hex', params['dtcm_bytes']),
+                              'DTCM after the run')
+    except (OSError, ValueError) as error:
+        return [f'DTCM dump: {error}']
+
+
+def restart_problems(case_dir, labels, counts, expected):
+    """Problems unless the program started a number of times in counts and the
+    packet before its second start lies in the store loop."""
+    commits = [pc for _, kind, _, pc in trace(case_dir) if kind == 'commit']
+    starts = [index for index, pc in enumerate(commits) if pc == BOOT]
+    if len(starts) not in counts:
+        return [f'the program started {len(starts)} times, expected {expected}']
+    last = commits[starts[1] - 1]
+    if not labels['inner'] <= last <= labels['end']:
+        return [f'the reset came after the packet at {last:08x}, outside the store loop']
+    return []
+
+
+def reset_case(prog, seed, offsets, sim_check, *plusargs):
     return Case(prog, traffic=TRAFFIC,
                 check=lambda dtcm, params: guard_problems(dtcm, 'model DTCM'),
                 sim_check=sim_check,
                 plusargs=['+commit_trace', f'+reset_at={40 + 23 * seed}',
-                          f'+reset_offset={OFFSETS[(seed - 1) % len(OFFSETS)]}'])
+                          f'+reset_offset={offsets[(seed - 1) % len(offsets)]}', *plusargs])
+
+
+def build(params, seed=1):
+    prog = guarded_program(params)
+
+    def sim_check(case_dir, result, params):
+        return dump_problems(case_dir, params) + \
+            restart_problems(case_dir, prog.labels, (2,), 'twice')
+
+    return reset_case(prog, seed, OFFSETS, sim_check)
