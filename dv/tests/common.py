@@ -404,6 +404,24 @@ def trace(case_dir):
     return events
 
 
+def first_causes(case_dir):
+    """Cause of the first exception that +commit_trace shows at each pc."""
+    raised = {}
+    for line in sim_lines(case_dir, 'tb control: cycle '):
+        fields = line.split()
+        if fields[4] == 'exception':
+            raised.setdefault(int(fields[7], 16), int(fields[5]))
+    return raised
+
+
+def axi_access_problems(case_dir):
+    """A problem if the AXI log shows any read or write address."""
+    path = case_dir / 'axi.log'
+    lines = path.read_text().splitlines() if path.is_file() else []
+    accesses = [line for line in lines if line.startswith(('AR ', 'AW '))]
+    return [f'AXI access made: {accesses[0]}'] if accesses else []
+
+
 def pin_cycles(case_dir):
     """(line, cycle) of every scripted raise, the cycle being the first one the pin is high in.
 

@@ -1,7 +1,7 @@
 from dv.model import isa
-from dv.tests.common import EXC_ENTRY, Case, const, emit, expect_words, finish, irq_script, \
-    line_bytes, model_exception_problems, nops, program, sim_lines, strided_size, trace, \
-    vector_entry
+from dv.tests.common import EXC_ENTRY, Case, axi_access_problems, const, emit, expect_words, \
+    finish, first_causes, irq_script, line_bytes, model_exception_problems, nops, program, \
+    strided_size, trace, vector_entry
 
 LOG = 0x3000
 WORD = 0x2000          # DTCM word, misaligned by one in r21
@@ -172,11 +172,7 @@ def build(params):
 
     def sim_check(case_dir, result, params):
         problems = model_exception_problems(case_dir, result)
-        raised = {}
-        for line in sim_lines(case_dir, 'tb control: cycle '):
-            fields = line.split()
-            if fields[4] == 'exception':
-                raised.setdefault(int(fields[7], 16), int(fields[5]))
+        raised = first_causes(case_dir)
         for pc, cause in causes.items():
             if raised.get(pc) != cause:
                 problems.append(f'exception {raised.get(pc)} at {pc:08x}, expected {cause}')
@@ -207,12 +203,7 @@ def build(params):
                 problems.append(f'{name}: irq taken before {takes[0][1]:08x}, '
                                 'not after the handler returned')
 
-        path = case_dir / 'axi.log'
-        lines = path.read_text().splitlines() if path.is_file() else []
-        accesses = [line for line in lines if line.startswith(('AR ', 'AW '))]
-        if accesses:
-            problems.append(f'AXI access made: {accesses[0]}')
-        return problems
+        return problems + axi_access_problems(case_dir)
 
     raises = [(labels[f'{name}_setup'], 1, IRQ_LINE, 0, 0, 0, 0) for name in irq_names]
     return Case(prog, end='double fault', check=check, sim_check=sim_check, interrupts=True,

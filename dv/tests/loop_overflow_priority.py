@@ -1,6 +1,6 @@
 from dv.model import isa
-from dv.tests.common import Case, const, emit, expect_words, finish, model_exception_problems, \
-    program, sim_lines, skipping_handler
+from dv.tests.common import Case, axi_access_problems, const, emit, expect_words, finish, \
+    first_causes, model_exception_problems, program, skipping_handler
 
 LOG = 0x3000
 WORD = 0x2000          # aligned DTCM word for the loads and stores that must not fault on it
@@ -55,21 +55,12 @@ def build(params):
 
     def sim_check(case_dir, result, params):
         problems = model_exception_problems(case_dir, result)
-        raised = {}
-        for line in sim_lines(case_dir, 'tb control: cycle '):
-            fields = line.split()
-            if fields[4] == 'exception':
-                raised.setdefault(int(fields[7], 16), int(fields[5]))
+        raised = first_causes(case_dir)
         for name, _, cause, _ in faults:
             found = raised.get(labels[f'{name}_fault'])
             if found != cause:
                 problems.append(f'{name}: exception {found} at the 33rd packet, expected {cause}')
-        path = case_dir / 'axi.log'
-        lines = path.read_text().splitlines() if path.is_file() else []
-        accesses = [line for line in lines if line.startswith(('AR ', 'AW '))]
-        if accesses:
-            problems.append(f'AXI access made: {accesses[0]}')
-        return problems
+        return problems + axi_access_problems(case_dir)
 
     return Case(prog, check=check, sim_check=sim_check, axi_error=(BUS_ERROR_BASE, 0x1000, 2),
                 plusargs=['+commit_trace', '+ack_check'])
