@@ -96,6 +96,22 @@ def skipping_handler(prog, params, resume_reg=29):
     prog.at(here)
 
 
+def logging_handler(prog, params, registers, log_reg=18, resume_reg=29):
+    """Exception handler that logs the named control registers through log_reg and returns to
+    the address in resume_reg."""
+    vector_entry(prog, params, EXC_ENTRY, 'exception_handler')
+    here = prog.addr
+    prog.at(0x800)
+    prog.label('exception_handler')
+    for register in registers:
+        emit(prog, isa.mvc_from(26, register))
+        emit(prog, isa.st(26, log_reg, 1, pi=True))
+    emit(prog, isa.mvc_to('epc', resume_reg))
+    emit(prog, isa.rete())
+    nops(prog, 3)
+    prog.at(here)
+
+
 def retrying_handler(prog, params, log_reg=18):
     """Exception handler that logs ECAUSE, EBD, EBT and EPC through log_reg, clears the cause
     (aligns r12 and clears p3) and returns to the faulting packet with RETE."""

@@ -1,6 +1,6 @@
 from dv.model import isa
-from dv.tests.common import Case, const, emit, expect_words, finish, nops, program, \
-    vector_entry
+from dv.tests.common import Case, const, emit, expect_words, finish, logging_handler, nops, \
+    program
 
 LOG = 0x3000
 ILLEGAL = 1
@@ -10,17 +10,7 @@ def build(params):
     prog = program(params)
 
     # The exception handler logs ECAUSE, EBD, EBT and EPC and resumes at r29.
-    vector_entry(prog, params, 17, 'exception_handler')
-    here = prog.addr
-    prog.at(0x800)
-    prog.label('exception_handler')
-    for register in ('ecause', 'ebd', 'ebt', 'epc'):
-        emit(prog, isa.mvc_from(26, register))
-        emit(prog, isa.st(26, 18, 1, pi=True))
-    emit(prog, isa.mvc_to('epc', 29))
-    emit(prog, isa.rete())
-    nops(prog, 3)
-    prog.at(here)
+    logging_handler(prog, params, ('ecause', 'ebd', 'ebt', 'epc'))
 
     const(prog, 18, LOG)
     const(prog, 10, 0x500)

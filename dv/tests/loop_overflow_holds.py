@@ -1,7 +1,7 @@
 from dv.model import isa
 from dv.tests.common import EXC_ENTRY, Case, axi_access_problems, const, emit, expect_words, \
-    finish, first_causes, irq_script, line_bytes, model_exception_problems, nops, program, \
-    strided_size, trace, vector_entry
+    finish, first_causes, irq_script, line_bytes, logging_handler, model_exception_problems, nops, \
+    program, strided_size, trace, vector_entry
 
 LOG = 0x3000
 WORD = 0x2000          # DTCM word, misaligned by one in r21
@@ -14,20 +14,6 @@ IRQ_LINE = 1
 MISALIGNED, LOOP_OVERFLOW, DOUBLE_FAULT = 3, 5, 15
 BODY = 32              # packets ahead of the packet that takes the 33rd slot
 SETTLE = 20            # packets after the handler in which the pending irq is taken
-
-
-def logging_handler(prog, params):
-    vector_entry(prog, params, EXC_ENTRY, 'exception_handler')
-    here = prog.addr
-    prog.at(0x800)
-    prog.label('exception_handler')
-    for register in ('ecause', 'eaddr', 'ebt', 'ebd'):
-        emit(prog, isa.mvc_from(26, register))
-        emit(prog, isa.st(26, 18, 1, pi=True))
-    emit(prog, isa.mvc_to('epc', 29))
-    emit(prog, isa.rete())
-    nops(prog, 3)
-    prog.at(here)
 
 
 def irq_handler(prog, params):
@@ -62,7 +48,7 @@ def double_fault_handler(prog, params):
 
 def build(params):
     prog = program(params)
-    logging_handler(prog, params)
+    logging_handler(prog, params, ('ecause', 'eaddr', 'ebt', 'ebd'))
     irq_handler(prog, params)
     double_fault_handler(prog, params)
     size = strided_size(params)
