@@ -354,7 +354,7 @@ def known_issues():
             continue
         name, qualifiers, reason = re.fullmatch(r'(\S+)(?:\s+\[([^\]]*)\])?\s*(.*)', line).groups()
         scope = (set(), set(), set())
-        words = (qualifiers or '').replace(',', ' ').split()
+        words = words_of([qualifiers or ''])
         index = 0
         while index < len(words):
             word = words[index]
