@@ -323,7 +323,7 @@ Control registers
    * - 15
      - PRED
      - RW
-     - predicates ``p0`` to ``p7`` in bits 7:0
+     - predicates ``p0`` to ``p7`` in bits 7:0; other bits read 0
      - 0
    * - 16
      - CYCLO
