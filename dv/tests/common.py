@@ -528,6 +528,41 @@ def steady_loop_check(pairs, bodies, least=1):
     return sim_check
 
 
+def pass_time_problems(name, stamps, expected):
+    """A problem naming the first step between two CYCLO stamps that differs
+    from expected, a list of (what, cycles) with one entry per step."""
+    if len(stamps) != len(expected) + 1:
+        return [f'{name}: {len(stamps)} stamps, expected {len(expected) + 1}']
+    lengths = [later - earlier for earlier, later in zip(stamps, stamps[1:])]
+    wrong = [(what, length, cycles) for (what, cycles), length in zip(expected, lengths)
+             if length != cycles]
+    if not wrong:
+        return []
+    what, length, cycles = wrong[0]
+    seen = {}
+    for length_seen in lengths:
+        seen[length_seen] = seen.get(length_seen, 0) + 1
+    figures = ', '.join(f'{cycles_seen} cycles {count} times' for cycles_seen, count in seen.items())
+    return [f'{name}: {what} took {length} cycles, expected {cycles}; {len(wrong)} of '
+            f'{len(lengths)} steps wrong ({figures})']
+
+
+def last_pass_problems(events, name, stamp_pc, exit_pc, cycles):
+    """A problem unless the first commit at exit_pc after the last commit of
+    stamp_pc comes cycles later, which times the last pass and the exit."""
+    commits = [(cycle, pc) for cycle, kind, _, pc in events if kind == 'commit']
+    last = max((index for index, (_, pc) in enumerate(commits) if pc == stamp_pc), default=None)
+    if last is None:
+        return [f'{name}: {stamp_pc:08x} never committed']
+    exits = [cycle for cycle, pc in commits[last + 1:] if pc == exit_pc]
+    if not exits:
+        return [f'{name}: no exit to {exit_pc:08x} after the last pass']
+    length = exits[0] - commits[last][0]
+    if length != cycles:
+        return [f'{name}: last pass and exit took {length} cycles, expected {cycles}']
+    return []
+
+
 def steady_case(prog, pairs, bodies, least):
     """Case that runs steady_loop_check on the (end, start) label pairs and on
     the (name, length) bodies whose packets are labelled name_0 on."""
