@@ -542,7 +542,8 @@ def pass_time_problems(name, stamps, expected):
     seen = {}
     for length_seen in lengths:
         seen[length_seen] = seen.get(length_seen, 0) + 1
-    figures = ', '.join(f'{cycles_seen} cycles {count} times' for cycles_seen, count in seen.items())
+    figures = ', '.join(f'{cycles_seen} cycles {count} times'
+                        for cycles_seen, count in seen.items())
     return [f'{name}: {what} took {length} cycles, expected {cycles}; {len(wrong)} of '
             f'{len(lengths)} steps wrong ({figures})']
 
