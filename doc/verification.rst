@@ -172,7 +172,26 @@ must match the model. ``loop_ls_move_exit_branch`` leaves the moving loop by
 a guarded branch in p10 that is taken only in the last pass.
 ``loop_ls_move_top`` places the moving loop across the top of the ITCM, with
 p0 to p7 below the top and p8 to p11 from address 0, and needs at least seven
-back-edges. A test can name the rule violations that the
+back-edges.
+
+Three tests time every pass from its CYCLO stamp against the packets it
+runs, and the last pass up to the packet after the loop from the commit
+trace. ``loop_body_top`` sets up a 12-packet LOOP0 of 40 passes 0x38, 0x24
+and 0x0c bytes below the top of the ITCM, so the body crosses the top in the
+first two placements and starts at address 0 in the third. The placements
+overlap, so the first runs from loaded words and the DMA writes the words of
+each later one during a halt before it, and every pass must take 12 cycles.
+``loop_ls_move_inner`` runs the 12-packet body of ``loop_ls_move_every`` as a
+LOOP0 of 30 passes inside a LOOPI 1 of 3 passes. Every inner pass must take
+12 cycles, and the step from the last inner pass of an outer pass to the
+first of the next 18 cycles (the three tail packets, the setup and its two
+pads). ``loop_ls_move_outer_inner`` moves LS1 in the first packet of a LOOPI
+1 of 40 passes and runs a 4-packet LOOPI 0 after the move, twice in a
+25-packet body and six times in a 12-packet body, so every outer pass must
+take 29 or 32 cycles. The last two tests place the LOOP1 setup at every word
+of its fetch line, because the lost cycles depend on it.
+
+A test can name the rule violations that the
 model must flag (``loop_ls_move`` names a move to LS 3 packets before the
 end), and any other flag fails it.
 
