@@ -3,8 +3,8 @@ from dataclasses import dataclass
 from typing import Optional
 
 from dv.model import isa
-from dv.tests.common import Case, backedge_counts, backedge_problems, body_gap_problems, const, \
-    emit, finish, line_bytes, nops, program, sim_lines, trace, zero_backedge_arg
+from dv.tests.common import Case, body_gap_problems, const, emit, finish, line_bytes, nops, \
+    program, sim_lines, trace, zero_backedge_arg
 
 SEED = 2024          # fixed seed of the drawn part of the grid
 LEAD = 7             # least distance of a move to LS before its end packet
@@ -78,6 +78,9 @@ class Sweep:
 
 
 # GRID
+# The combinations are drawn from the fixed SEED, because the whole product
+# would time far more back-edges and exits than the 256 pairs the testbench
+# takes. Every legal move distance of a single loop is still met.
 def single_cases(rng):
     cases = []
 
@@ -210,6 +213,8 @@ def build(params):
         setup = prog.addr + 4 * (2 if case.nested else 1)
         while setup % line != 4 * case.pad:
             setup += 4
+        if setup >= 0x8000:
+            raise ValueError('each start must load with one MOVK')
         start_registers(prog, params, case, setup)
         while prog.addr != setup:
             emit(prog, isa.nop())
@@ -246,20 +251,19 @@ def build(params):
     prog.at(here)
 
     # edges, exits and DMA triggers of every run
-    edges, exits, fixed, bodies = {}, {}, [], []
-    passes = {}
+    checks, fixed, passes = [], [], {}
     for case, addresses, exit_address, dma in runs:
         name = case.name() + ('' if dma is None or case.wrap is None else '_dma')
-        expected = [((addresses[-1], addresses[0]), case.count - 1, edges),
-                    ((addresses[-1], exit_address), 1, exits)]
+        pairs = {(addresses[-1], addresses[0]): ('outer back-edge', case.count - 1),
+                 (addresses[-1], exit_address): ('outer exit', 1)}
         if case.nested:
-            expected += [((addresses[case.inner_end], addresses[case.inner_start]),
-                          case.count * (case.inner_count - 1), edges),
-                         ((addresses[case.inner_end], addresses[case.inner_end + 1]),
-                          case.count, exits)]
-        for pair, count, table in expected:
-            table[pair] = table.get(pair, 0) + count
-        bodies.append((name, {address: k for k, address in enumerate(addresses)}))
+            pairs[(addresses[case.inner_end], addresses[case.inner_start])] = \
+                ('inner back-edge', case.count * (case.inner_count - 1))
+            pairs[(addresses[case.inner_end], addresses[case.inner_end + 1])] = \
+                ('inner exit', case.count)
+        setup = (addresses[0] - 12) % top
+        checks.append((name, setup, pairs, {address: k for k, address in enumerate(addresses)},
+                       dma))
 
         # one stream from each outer end packet but the last, or from the middle of a single body
         trigger = addresses[case.length - 1 if case.nested else (case.length - 1) // 2]
@@ -267,8 +271,8 @@ def build(params):
         passes[trigger] = seen + case.count
         if dma is not None:
             fixed += [(trigger, seen + k, SPARE, DMA_BEATS, 1, dma) for k in range(1, case.count)]
-    pairs = sorted(edges) + sorted(exits)
-    plusargs = [zero_backedge_arg(pairs), '+commit_trace']
+    timed = sorted({pair for _, _, pairs, _, _ in checks for pair in pairs})
+    plusargs = [zero_backedge_arg(timed), '+commit_trace']
     if fixed:
         plusargs.append('+itcm_fixed=' + ','.join(
             f'{pc:x}:{count}:{address:x}:{beats}:{bursts}:{size}'
@@ -276,24 +280,55 @@ def build(params):
 
     def sim_check(case_dir, result, params):
         events = trace(case_dir)
-        problems = []
-        slow, _ = backedge_problems(events, set(edges))
-        problems += slow
-        late, _ = backedge_problems(events, set(exits))
-        problems += [text.replace('back-edge', 'loop exit') for text in late]
-        for pair, count in backedge_counts(events, list(edges)).items():
-            if count != edges[pair]:
-                problems.append(f'back-edge {pair[0]:08x} to {pair[1]:08x} taken {count} '
-                                f'times, expected {edges[pair]}')
-        for pair, count in backedge_counts(events, list(exits)).items():
-            if count != exits[pair]:
-                problems.append(f'loop exit {pair[0]:08x} to {pair[1]:08x} taken {count} '
-                                f'times, expected {exits[pair]}')
-        for name, body in bodies:
-            problems += body_gap_problems(events, name, body)
-        streams = len(sim_lines(case_dir, 'tb control: ITCM FIXED writes'))
-        if streams != len(fixed):
-            problems.append(f'{streams} of {len(fixed)} FIXED write streams ran')
+        windows = [(int(text.split()[9]), int(text.split()[11].rstrip(',')))
+                   for text in sim_lines(case_dir, 'tb control: ITCM FIXED writes')]
+        problems, report = [], []
+        if len(windows) != len(fixed):
+            problems.append(f'{len(windows)} of {len(fixed)} FIXED write streams ran')
+
+        # the events of each run, from its setup
+        segments = [[] for _ in checks]
+        index = -1
+        for event in events:
+            if event[1] == 'commit' and index + 1 < len(checks) \
+                    and event[3] == checks[index + 1][1]:
+                index += 1
+            if index >= 0:
+                segments[index].append(event)
+
+        for (name, _, pairs, body, dma), segment in zip(checks, segments):
+            slow, total = [], dict.fromkeys(pairs, 0)
+            outer_pass, inner_pass = 1, 1
+            commits = [(cycle, pc) for cycle, kind, _, pc in segment if kind == 'commit']
+            for (before, previous), (cycle, pc) in zip(commits, commits[1:]):
+                kind, _ = pairs.get((previous, pc), (None, 0))
+                if kind is None:
+                    continue
+                total[(previous, pc)] += 1
+                if cycle != before + 1:
+                    slow.append(f'{kind} {previous:08x} to {pc:08x} in outer pass {outer_pass}'
+                                + (f' inner pass {inner_pass}' if kind.startswith('inner') else '')
+                                + f' took {cycle - before - 1} cycles at cycle {cycle}')
+                if kind == 'outer back-edge':
+                    outer_pass, inner_pass = outer_pass + 1, 1
+                elif kind == 'inner back-edge':
+                    inner_pass += 1
+            found = []
+            if slow:
+                timed_count = sum(count for _, count in pairs.values())
+                found.append(f'{name}: {len(slow)} of {timed_count} back-edges and exits slow, '
+                             f'first {slow[0]}')
+            found += [f'{name}: {kind} {end:08x} to {start:08x} taken {total[(end, start)]} '
+                      f'times, expected {count}'
+                      for (end, start), (kind, count) in pairs.items()
+                      if total[(end, start)] != count]
+            found += body_gap_problems(segment, name, body)
+            if dma is not None and segment and not any(
+                    low <= segment[-1][0] and high >= segment[0][0] for low, high in windows):
+                found.append(f'{name}: no FIXED write ran during the loops')
+            problems += found
+            report += [name] + [f'  {text}' for text in slow + found[1:]]
+        (case_dir / 'sweep.txt').write_text('\n'.join(report) + '\n')
         return problems
 
     return Case(prog, sim_check=sim_check, plusargs=plusargs)
