@@ -172,7 +172,15 @@ must match the model. ``loop_ls_move_exit_branch`` leaves the moving loop by
 a guarded branch in p10 that is taken only in the last pass.
 ``loop_ls_move_top`` places the moving loop across the top of the ITCM, with
 p0 to p7 below the top and p8 to p11 from address 0, and needs at least seven
-back-edges. A test can name the rule violations that the
+back-edges. ``loop_move_sweep`` draws single loops and nested
+pairs of LOOP0 and LOOP1 from a fixed seed, with bodies of 4 to 30 packets,
+counts of 2 to 6 and moves to LS at every legal distance in the inner loop,
+the outer loop or both, about half of them under FIXED DMA writes to a spare
+ITCM word. One nested pair crosses the top of the ITCM, with address 0 in
+its inner body on the small build, in its outer tail on the large build and
+before its inner setup on the mid-span build. Every back-edge and loop exit
+is timed at zero cycles, and the slow ones of each case are listed in
+``sweep.txt`` in the run's folder. A test can name the rule violations that the
 model must flag (``loop_ls_move`` names a move to LS 3 packets before the
 end), and any other flag fails it.
 
