@@ -4,14 +4,15 @@ from typing import Optional
 
 from dv.model import isa
 from dv.tests.common import Case, body_gap_problems, const, emit, finish, line_bytes, nops, \
-    program, sim_lines, trace, zero_backedge_arg
+    program, sim_lines, trace, wait_loop, zero_backedge_arg
 
 SEED = 2024          # fixed seed of the drawn part of the grid
 LEAD = 7             # least distance of a move to LS before its end packet
 LONGEST = 30         # body packets
 COUNTS = range(2, 7)
 SPARE = 0x600        # ITCM word that the DMA rewrites, never run
-DMA_BEATS = 8        # FIXED beats started in every pass of a loop with DMA
+DMA_BEATS = 16       # beats of each FIXED burst
+BURST_CYCLES = 28    # about how long a burst holds the DMA port
 DMA_SIZES = (0, 2, 4)
 LS_REG = {0: 2, 1: 3}  # holds the loop's own start for its move to LS
 NESTED = 36          # drawn nested cases below the top
@@ -234,6 +235,9 @@ def build(params):
         nops(prog, 3)
         prog.label(label)
         emit(prog, isa.nop())
+
+    # let the last bursts end before the stop packet
+    wait_loop(prog, 100)
     finish(prog)
     here = prog.addr
     prog.at(setup)
@@ -265,12 +269,14 @@ def build(params):
         checks.append((name, setup, pairs, {address: k for k, address in enumerate(addresses)},
                        dma))
 
-        # one stream from each outer end packet but the last, or from the middle of a single body
-        trigger = addresses[case.length - 1 if case.nested else (case.length - 1) // 2]
-        seen = passes.get(trigger, 0)
-        passes[trigger] = seen + case.count
+        # FIXED bursts from the first pass on, about as long as the loops run
+        seen = passes.get(addresses[0], 0)
+        passes[addresses[0]] = seen + case.count
         if dma is not None:
-            fixed += [(trigger, seen + k, SPARE, DMA_BEATS, 1, dma) for k in range(1, case.count)]
+            cycles = case.count * (case.length + (case.inner_count - 1) * case.inner_length
+                                   if case.nested else case.length)
+            fixed.append((addresses[0], seen + 1, SPARE, DMA_BEATS,
+                          max(1, round(cycles / BURST_CYCLES)), dma))
     timed = sorted({pair for _, _, pairs, _, _ in checks for pair in pairs})
     plusargs = [zero_backedge_arg(timed), '+commit_trace']
     if fixed:
@@ -280,11 +286,15 @@ def build(params):
 
     def sim_check(case_dir, result, params):
         events = trace(case_dir)
-        windows = [(int(text.split()[9]), int(text.split()[11].rstrip(',')))
-                   for text in sim_lines(case_dir, 'tb control: ITCM FIXED writes')]
+        windows, written = [], 0
+        for text in sim_lines(case_dir, 'tb control: ITCM FIXED writes'):
+            fields = text.split()
+            windows.append((int(fields[9]), int(fields[11].rstrip(','))))
+            written += int(fields[12])
         problems, report = [], []
-        if len(windows) != len(fixed):
-            problems.append(f'{len(windows)} of {len(fixed)} FIXED write streams ran')
+        planned = sum(beats * bursts for _, _, _, beats, bursts, _ in fixed)
+        if written != planned:
+            problems.append(f'the DMA wrote {written} of {planned} FIXED beats')
 
         # the events of each run, from its setup
         segments = [[] for _ in checks]
