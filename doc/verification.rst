@@ -191,6 +191,16 @@ pads). ``loop_ls_move_outer_inner`` moves LS1 in the first packet of a LOOPI
 take 29 or 32 cycles. The last two tests place the LOOP1 setup at every word
 of its fetch line, because the lost cycles depend on it.
 
+``loop_move_sweep`` draws single loops and nested
+pairs of LOOP0 and LOOP1 from a fixed seed, with bodies of 4 to 30 packets,
+counts of 2 to 6 and moves to LS at every legal distance in the inner loop,
+the outer loop or both, about half of them under FIXED DMA writes to a spare
+ITCM word. One nested pair crosses the top of the ITCM, with address 0 in
+its inner body on the small build, in its outer tail on the large build and
+before its inner setup on the mid-span build. Every back-edge and loop exit
+is timed at zero cycles, and the slow ones of each case are listed in
+``sweep.txt`` in the run's folder.
+
 A test can name the rule violations that the
 model must flag (``loop_ls_move`` names a move to LS 3 packets before the
 end), and any other flag fails it.
