@@ -5,11 +5,11 @@ import tempfile
 from pathlib import Path
 
 from dv.model import compare_logs
-from dv.model.tests import cases_control, cases_flags, cases_scalar, cases_vector
+from dv.model.tests import cases_control, cases_flags, cases_itcm_top, cases_scalar, cases_vector
 from dv.model.tests.check_lanes import run_checks
 from dv.model.tests.common import check_case
 
-MODULES = [cases_scalar, cases_control, cases_vector, cases_flags]
+MODULES = [cases_scalar, cases_control, cases_vector, cases_flags, cases_itcm_top]
 
 
 def program_cases():

@@ -689,19 +689,28 @@ class Model:
     # LOOP BUFFER
     # Slots are taken in execution order. The start packet of a loop takes
     # slot 0, or the next slot inside the live body of the other loop, and
-    # its back-edge returns to that slot.
+    # its back-edge returns to that slot. A body runs from LS up to LE modulo
+    # ITCM_BYTES, so one whose LE lies below its LS crosses the top.
     def _active(self, n):
         lc, ls, le = LOOP_REGS[n]
         return (self.cr[ls], self.cr[le]) if self.cr[lc] or self.single_pass[n] else None
 
+    def _offset(self, address, span):
+        return (address - span[0]) % self.itcm_bytes
+
+    def _in_body(self, address, span):
+        return self._offset(address, span) <= self._offset(span[1], span)
+
     def _outermost(self):
         spans = [self._active(n) for n in (0, 1)]
-        if spans[1] and (not spans[0] or spans[1][0] <= spans[0][0] <= spans[0][1] <= spans[1][1]):
+        if spans[1] and (not spans[0] or self._offset(spans[0][0], spans[1])
+                         <= self._offset(spans[0][1], spans[1])
+                         <= self._offset(spans[1][1], spans[1])):
             return 1
         return 0 if spans[0] else None
 
     def _covered(self, pc):
-        return any(span and span[0] <= pc <= span[1] for span in map(self._active, (0, 1)))
+        return any(span and self._in_body(pc, span) for span in map(self._active, (0, 1)))
 
     def _slot_for(self, pc):
         """(slot, loop whose start packet this is, or None), or None outside live bodies
@@ -718,7 +727,8 @@ class Model:
             span = self._active(n)
             if span and span[0] == pc:
                 other = self._active(1 - n)
-                inside = other is not None and other[0] < pc <= other[1]
+                inside = other is not None and 0 < self._offset(pc, other) \
+                    and self._in_body(pc, other)
                 return (self.next_slot if inside else 0), n
         return self.next_slot, None
 

@@ -1,5 +1,5 @@
 from dv.model import isa
-from dv.model.sy_model import run
+from dv.model.sy_model import ItcmTrace, Model
 
 EXC_VECTOR = {'small': 17 * 16, 'large': 17 * 32, 'mid': 17 * 32}
 
@@ -15,9 +15,11 @@ def check_case(case):
     program = case['program']
     stop = case['stop']
     stop = program.labels[stop] if isinstance(stop, str) else stop
-    result = run(program.image(params['itcm_bytes']), program.dtcm_image(params['dtcm_bytes']),
-                 build, case.get('boot', 0), stop, case.get('replay', ()),
-                 case.get('max_packets', 10000), quiet=True)
+    events = case.get('itcm_events')
+    trace = ItcmTrace(events=events) if events is not None else None
+    result = Model(build, quiet=True).run(
+        program.image(params['itcm_bytes']), program.dtcm_image(params['dtcm_bytes']),
+        case.get('boot', 0), stop, case.get('replay', ()), case.get('max_packets', 10000), trace)
     errors = []
     if result.reason != case.get('reason', 'stop'):
         errors.append(f'ended by {result.reason}')
