@@ -41,9 +41,11 @@ def faults(prog, params, context):
         emit(prog, isa.addi(9, 9, 1))
     prog.label(f'{label}_end')
     emit(prog, isa.nop())
+    # The count is cleared first, because LE0 at 0 would put this code in the
+    # body of the still live LOOP0, where it would take the 33rd slot.
     prog.label(f'{label}_resume')
-    emit(prog, isa.mvc_to('le0', 0))
     emit(prog, isa.mvc_to('lc0', 0))
+    emit(prog, isa.mvc_to('le0', 0))
 
 
 def build(params):
