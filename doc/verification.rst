@@ -135,6 +135,10 @@ of strided loads, or vector ops there, each with and without an irq that must
 wait for the exception and be taken after RETE, and adds a misaligned uncached
 load, a misaligned load whose guard fails, the first delay packet of a taken
 branch and a double fault in the handler.
+``loop_overflow_top`` places a 33-packet body with its setup 0x94, 0x84 and
+0x34 bytes below the top of the ITCM, so that the last two bodies cross the
+top, and each must raise the loop overflow at its 33rd packet in the first
+pass.
 ``loop_itcm_top`` runs loops whose bodies cross the top of the ITCM, alone and
 inside an outer loop, and reads LS and LE back reduced modulo ``ITCM_BYTES``.
 
