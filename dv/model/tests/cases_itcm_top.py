@@ -10,49 +10,39 @@ class Layout:
 
     def __init__(self):
         self.program = program()
-        self.ops = {}
         self.log = []
         self.index = 0
+        self.counted = {}      # address of an ADDI -> the register it counts up
         self.registers = {}
 
     def place(self, address, op):
         address %= TOP
         self.program.at(address)
         self.program.emit(isa.packet([op]))
-        self.ops[address] = op
         return address
+
+    def counters(self, first, count, register):
+        for k in range(count):
+            address = self.place(first + 4 * k, isa.addi(register, register, 1))
+            self.counted[address] = register
 
     def run(self, address, words=None):
         address %= TOP
         self.log.append(f'{self.index} @ {address:08x}')
         if words is not None:
             self.log.append(f'{self.index} O {words:08x}')
-        written = self.writes.get(address)
-        if written is not None:
-            register, step = written
-            value = self.registers.get(register, 0) + step
-            self.registers[register] = value
-            self.log.append(f'{self.index} R {register} {value:08x}')
+        register = self.counted.get(address)
+        if register is not None:
+            self.registers[register] = self.registers.get(register, 0) + 1
+            self.log.append(f'{self.index} R {register} {self.registers[register]:08x}')
         self.index += 1
 
     def fault(self, cause, address):
         self.log.append(f'{self.index} X {cause} {address % TOP:08x}')
         self.index += 1
 
-    def counters(self, writes):
-        """ADDI packets by address, as (register, step)."""
-        self.writes = writes
-
     def text(self):
         return '\n'.join(self.log)
-
-
-def addi_run(layout, first, count, register):
-    writes = {}
-    for k in range(count):
-        address = layout.place(first + 4 * k, isa.addi(register, register, 1))
-        writes[address] = (register, 1)
-    return writes
 
 
 # SINGLE BODY ACROSS THE TOP
@@ -65,7 +55,7 @@ def single(packets):
     layout.place(setup, isa.loopi(0, 3, packets - 1, 2))
     layout.place(setup + 4, isa.nop())
     layout.place(setup + 8, isa.nop())
-    layout.counters(addi_run(layout, start, packets, 1))
+    layout.counters(start, packets, 1)
     after = layout.place(start + 4 * packets, isa.nop())
     layout.program.label('end', after)
     layout.program.at(HANDLER)
@@ -91,9 +81,10 @@ def single(packets):
 
 
 # NESTED BODIES ACROSS THE TOP
-# The outer LOOPI 1 runs 3 + inner + outer packets, count 2. With the outer
-# body only across the top, LOOPI 0 sits at 0x0 and its 7-packet body above
-# it. With the inner body across the top too, its 12 packets end at 0x0.
+# The outer LOOPI 1 (count 2) takes a slot for each of its own ADDI r1
+# packets, the inner setup and its pads, and the inner body once. With only
+# the outer body across the top, LOOPI 0 sits at 0x0 with its 7-packet body
+# above it. With the inner body across the top too, its 12 packets end at 0x0.
 def nested(inner_across, slots):
     layout = Layout()
     inner_packets = 12 if inner_across else 7
@@ -112,13 +103,12 @@ def nested(inner_across, slots):
     layout.place(outer_setup, isa.loopi(1, 3, (outer_end - outer_start) % TOP // 4, 2))
     layout.place(outer_setup + 4, isa.nop())
     layout.place(outer_setup + 8, isa.nop())
-    writes = addi_run(layout, outer_start, head, 1)
+    layout.counters(outer_start, head, 1)
     layout.place(inner_setup, isa.loopi(0, 3, inner_packets - 1, 2))
     layout.place(inner_setup + 4, isa.nop())
     layout.place(inner_setup + 8, isa.nop())
-    writes.update(addi_run(layout, inner_start, inner_packets, 2))
-    writes.update(addi_run(layout, tail_start, tail, 1))
-    layout.counters(writes)
+    layout.counters(inner_start, inner_packets, 2)
+    layout.counters(tail_start, tail, 1)
     after = layout.place(tail_start + 4 * tail, isa.nop())
     layout.program.label('end', after)
     layout.program.at(HANDLER)
@@ -166,7 +156,7 @@ def recorded_words():
     layout.place(setup, isa.loopi(0, 3, 7, 2))
     layout.place(setup + 4, isa.nop())
     layout.place(setup + 8, isa.nop())
-    layout.counters(addi_run(layout, start, 8, 1))
+    layout.counters(start, 8, 1)
     after = layout.place(start + 32, isa.nop())
     layout.program.label('end', after)
 
@@ -176,7 +166,7 @@ def recorded_words():
         return int.from_bytes(image[address:address + 4], 'little')
 
     patched = isa.packet([isa.addi(1, 1, 100)])[0]
-    write_at = 3 + 6
+    write_at = 9    # after 0x4 ran in the first pass
     for address in (setup, setup + 4, setup + 8):
         layout.run(address, word(address))
     for _ in range(2):
