@@ -240,7 +240,8 @@ instruction set allow and drop them at the points the rules name:
        every copy of its line, one whose data is still in F1 included)
      - the landing in PA of the first taken branch or return that commits
        after its fetch, or a flush
-   * - Loop-buffer entry that a committed live loop covers (LS to LE)
+   * - Loop-buffer entry that a committed live loop covers (LS up to LE
+       modulo ITCM_BYTES)
      - a pass reaches another packet at its slot
    * - Released loop-buffer entry (no committed live loop covers it)
      - the next redirect. Only the exit through the held trace reads it
@@ -262,10 +263,10 @@ packets before the end packet the start reaches EX1 right after it. The
 rest of the pass runs from the loop buffer against the old start, without
 capture, and the next pass is recorded from the slot of the new start.
 
-A move to an earlier LE keeps the loop buffer. When the new end lies before
-the line of the last packet taken from the fetch buffer, F0 fetches the lines
-after it in the same way, because the slots after the new end may hold other
-packets.
+A move to an earlier LE keeps the loop buffer. When the pass reaches the new
+end before the line of the last packet taken from the fetch buffer, F0 fetches
+the lines after it in the same way, because the slots after the new end may
+hold other packets.
 
 A move to LS that keeps the start leaves its pass recorded up to the first
 packet that runs from the fetch buffer after the commit, and the next pass

@@ -136,13 +136,13 @@ module sy_fetch_loop
       end_hit[n] = live[n] && pc_i == loop_q[n].last;
       old_end_hit[n]      = (saved_live[n] && pc_i == saved_q[n].last) ||
                             (middle_live[n] && pc_i == middle_q[n].last);
-      in_body[n] = live[n] && loop_q[n].started && pc_i >= body_from[n] &&
-                   pc_i <= loop_q[n].last && !suspended[n];
+      in_body[n] = live[n] && loop_q[n].started && !suspended[n] &&
+          within_body(pc_i, body_from[n], loop_q[n].last);
       any_in_body[n] = in_body[n] ||
-                       (saved_live[n] && saved_q[n].started && pc_i >= saved_q[n].start &&
-                        pc_i <= saved_q[n].last && !suspended[n]) ||
-                       (middle_live[n] && middle_q[n].started && pc_i >= middle_q[n].start &&
-                        pc_i <= middle_q[n].last && !suspended[n]);
+          (saved_live[n] && saved_q[n].started && !suspended[n] &&
+           within_body(pc_i, saved_q[n].start, saved_q[n].last)) ||
+          (middle_live[n] && middle_q[n].started && !suspended[n] &&
+           within_body(pc_i, middle_q[n].start, middle_q[n].last));
     end
   end
 
@@ -231,8 +231,7 @@ module sy_fetch_loop
   always_comb begin
     jump_in_body_o = 1'b0;
     for (int n = 0; n < 2; n++) begin
-      if (jump_i && held_q[n] && jump_dest_i >= loop_q[n].start &&
-          jump_dest_i <= loop_q[n].last) begin
+      if (jump_i && held_q[n] && within_body(jump_dest_i, loop_q[n].start, loop_q[n].last)) begin
         jump_in_body_o = 1'b1;
       end
     end
@@ -246,7 +245,7 @@ module sy_fetch_loop
 
   always_comb begin
     for (int n = 0; n < 2; n++) begin
-      ret_fresh[n] = commit_i.br_target <= loop_q[n].start;
+      ret_fresh[n] = start_ahead(commit_i.br_target, loop_q[n].start, loop_q[n].last);
     end
   end
 
@@ -261,12 +260,12 @@ module sy_fetch_loop
   logic [1:0] lands_in;  // the return target lies in the body of live loop n
   logic [1:0] unfollowed;  // the loop whose start that return leaves uncaptured
 
-  assign outer = live[1] && (!live[0] || (loop_q[1].start <= loop_q[0].start &&
-                                          loop_q[0].last <= loop_q[1].last));
+  assign outer = live[1] && (!live[0] || body_holds(
+      loop_q[1].start, loop_q[1].last, loop_q[0].start, loop_q[0].last
+  ));
   always_comb begin
     for (int n = 0; n < 2; n++) begin
-      lands_in[n] = live[n] && commit_i.br_target >= loop_q[n].start &&
-                    commit_i.br_target <= loop_q[n].last;
+      lands_in[n] = live[n] && within_body(commit_i.br_target, loop_q[n].start, loop_q[n].last);
     end
   end
 
@@ -306,7 +305,8 @@ module sy_fetch_loop
       if (flush_i) begin
         last = loop_state_i.last[n][LINE_SHIFT+LINE_AW-1:2];
         start = loop_state_i.start[n][LINE_SHIFT+:LINE_AW];
-        follow_ok_o[n] = loop_state_i.count[n] > XLEN'(1) && resume_pc_i > loop_state_i.start[n];
+        follow_ok_o[n] = loop_state_i.count[n] > XLEN'(1) &&
+            !start_ahead(resume_pc_i, loop_state_i.start[n], loop_state_i.last[n]);
         follow_ret_ok_o[n] = follow_ok_o[n];
       end else begin
         last = loop_q[n].last[LINE_SHIFT+LINE_AW-1:2];
@@ -479,12 +479,34 @@ module sy_fetch_loop
   // new start a cycle after the commit. The next pass is then recorded from
   // the slot of the new start, and a slot that holds another packet is
   // fetched again. A new end keeps the buffer, and capture runs on past the
-  // old end packet if the body grows. An end before the fetch stream mark
-  // sends F0 to the lines of the new exit, because the slots after the new
-  // end may hold other packets.
+  // old end packet if the body grows. An end that the pass of the outermost
+  // live loop reaches before the fetch stream mark sends F0 to the lines of
+  // the new exit, because the slots after the new end may hold other packets.
   logic steer;
   logic moved_loop;
   logic [XLEN-1:0] moved_from;
+  logic [1:0] end_first;  // a pass of loop n reaches a new end before the stream mark
+
+  // Lines are ranked in the order of the pass, so one below the start line
+  // of the pass comes after the top. A mark in the gap of the body lies
+  // before the start of the pass and gives no steer.
+  always_comb begin
+    logic [LINE_AW-1:0] end_line;
+    logic [LINE_AW-1:0] start_line;
+    logic [LINE_AW-1:0] last_line;
+    logic               end_low;
+    logic               mark_low;
+    logic               mark_gap;
+    end_line = commit_i.creg_data[LINE_SHIFT+:LINE_AW];
+    for (int n = 0; n < 2; n++) begin
+      start_line = body_from[n][LINE_SHIFT+:LINE_AW];
+      last_line = loop_q[n].last[LINE_SHIFT+:LINE_AW];
+      end_low = end_line < start_line;
+      mark_low = stream_line_q < start_line;
+      mark_gap = mark_low && !(last_line < start_line && stream_line_q <= last_line);
+      end_first[n] = !mark_gap && (end_low == mark_low ? end_line < stream_line_q : mark_low);
+    end
+  end
 
   always_comb begin
     logic            move_loop;
@@ -492,12 +514,14 @@ module sy_fetch_loop
     logic [XLEN-1:0] old_start;
     logic [XLEN-1:0] old_last;
     logic            settled;
+    logic            pass_loop;  // the outermost live loop around the move
 
     move_loop   = commit_i.creg >= CR_LC1;
     move_field  = move_loop ? 2'(commit_i.creg - CR_LC1) : 2'(commit_i.creg - CR_LC0);
     old_start   = setup_pend[move_loop] ? saved_q[move_loop].start : loop_q[move_loop].start;
     old_last    = setup_pend[move_loop] ? saved_q[move_loop].last : loop_q[move_loop].last;
     settled     = live[move_loop] && loop_q[move_loop].known && !setup_pend[move_loop];
+    pass_loop   = move_loop || outer;
     moved_loop  = move_loop;
     moved_from  = old_start;
     start_moved = 1'b0;
@@ -510,8 +534,7 @@ module sy_fetch_loop
         steer = settled && loop_q[move_loop].count > XLEN'(1) && commit_i.creg_data != old_start;
       end else if (move_field == 2'd2 && commit_i.creg_data != old_last) begin
         end_moved = 1'b1;
-        steer = settled && loop_q[move_loop].body &&
-                commit_i.creg_data[LINE_SHIFT+:LINE_AW] < stream_line_q;
+        steer = settled && loop_q[move_loop].body && end_first[pass_loop];
       end
     end
   end

@@ -305,7 +305,7 @@ module sy_fetch_loop_state
       for (int n = 0; n < 2; n++) begin
         loop_d[n] =
             loop_new(loop_state_i.start[n], loop_state_i.last[n], loop_state_i.count[n], 1'b1);
-        loop_d[n].fresh = resume_pc_i <= loop_state_i.start[n];
+        loop_d[n].fresh = start_ahead(resume_pc_i, loop_state_i.start[n], loop_state_i.last[n]);
         if (flush_keep_i) begin
           loop_d[n].started = keep_started_i[n];
           loop_d[n].slot    = keep_slot_i[n];

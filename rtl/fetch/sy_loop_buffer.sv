@@ -104,8 +104,11 @@ module sy_loop_buffer
     for (int unsigned e = 0; e < LOOP_SLOTS; e++) begin
       covered[e] = hold_i;
       for (int unsigned n = 0; n < 2; n++) begin
-        if (loop_state_i.count[n] != '0 && entry_q[e].tag >= loop_state_i.start[n][2+:TAG_W] &&
-            entry_q[e].tag <= loop_state_i.last[n][2+:TAG_W]) begin
+        if (loop_state_i.count[n] != '0 && within_body(
+                XLEN'(entry_q[e].tag),
+                XLEN'(loop_state_i.start[n][2+:TAG_W]),
+                XLEN'(loop_state_i.last[n][2+:TAG_W])
+            )) begin
           covered[e] = 1'b1;
         end
       end

@@ -677,4 +677,42 @@ package sy_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // LOOP BODY COMPARES
+  // A body whose end lies below its start runs across the top of the ITCM.
+  // The wrap is judged from the loop registers alone, so it only picks the
+  // AND or the OR of the two address compares.
+  function automatic logic within_body(input logic [XLEN-1:0] addr, input logic [XLEN-1:0] start,
+                                       input logic [XLEN-1:0] last);
+    logic wrapped;
+    wrapped = last < start;
+    return wrapped ? (addr >= start || addr <= last) : (addr >= start && addr <= last);
+  endfunction
+
+  // Going on from addr, the start packet comes before the back-edge.
+  function automatic logic start_ahead(input logic [XLEN-1:0] addr, input logic [XLEN-1:0] start,
+                                       input logic [XLEN-1:0] last);
+    logic wrapped;
+    wrapped = last < start;
+    return addr <= start && !(wrapped && addr <= last);
+  endfunction
+
+  // A wrapped outer body holds an inner one that lies on either side of the
+  // top, and a body that does not wrap holds no wrapped one.
+  function automatic logic body_holds(
+      input logic [XLEN-1:0] outer_start, input logic [XLEN-1:0] outer_last,
+      input logic [XLEN-1:0] inner_start, input logic [XLEN-1:0] inner_last);
+    logic outer_wrapped;
+    logic inner_wrapped;
+    logic starts_inside;
+    logic ends_inside;
+    outer_wrapped = outer_last < outer_start;
+    inner_wrapped = inner_last < inner_start;
+    starts_inside = outer_start <= inner_start;
+    ends_inside   = inner_last <= outer_last;
+    if (outer_wrapped && !inner_wrapped) begin
+      return starts_inside || ends_inside;
+    end
+    return (outer_wrapped || !inner_wrapped) && starts_inside && ends_inside;
+  endfunction
+
 endpackage
