@@ -341,3 +341,28 @@ now run against that rule.
      - none
      - No fault found.
      - ``loop_ls_move_every``, ``loop_ls_move_exit_branch``, ``loop_ls_move_top``
+   * - 65
+     - Proposed change, body compares modulo ``ITCM_BYTES``: the move to an earlier LE ranked the new end against the fetch stream mark by the wrap of the moving loop's own body, so a nested pair with only the outer body across the top (LOOP1 0x7fd0 to 0x0020, MVC LE0 = 0x7fec) and an earlier LE that unwraps a body (0x7fd0 to 0x0010, new LE 0x7fe8) got no steer, and their exits refetched.
+     - medium
+     - Both lines are ranked in the order of the pass of the outermost live loop, from its start line (the start before a move while a moved start waits), and a mark in the gap of the body gives no steer.
+     - ``loop_le_move_top``
+   * - 66
+     - Proposed change: while a moved start waits, the in-body test used the old start with the wrap of the new registers, so a move to LS that unwraps or wraps the body put no address or every address in the body.
+     - medium
+     - No change: the wrap is judged from the same start that the test compares against, which is the old one while the moved start waits.
+     - ``loop_ls_move_wrap``
+   * - 67
+     - Proposed change: a return to exactly LS of a live body (an interrupt taken at the start packet) counted as into the body and as a start still ahead, so F0 would not follow the back-edge of the unrecorded pass.
+     - medium
+     - No change: a return into a live body makes the loop not fresh, so F0 follows the back-edge.
+     - ``loop_return_top``
+   * - 68
+     - Proposed change: a linear body reached across the top (LOOPI at 0x7ff0 with its body from 0x0000, a return to 0x7ff8) is not fresh, so F0 follows a back-edge whose start the pass records.
+     - low
+     - Not changed, because the follow costs only fetch bandwidth and no lost cycle was shown, and the rule for linear bodies stays as before.
+     - none
+   * - 69
+     - The review of this change also worked 21 cases without a fault, among them the three placements of a 12-packet body near the top, a 33-packet body across the top, nested pairs with either or both bodies across the top, returns and B targets on both sides of the top, moves to LE that wrap or unwrap a held body, LE equal to LS at the top and at 0, a body of ``ITCM_BYTES``/4 packets, provisional setups over a wrapped body and a packet that spans the top.
+     - none
+     - No fault found.
+     - ``loop_body_top``, ``loop_overflow_top``, ``loop_ls_move_top``, ``loop_itcm_top``
