@@ -572,3 +572,47 @@ def steady_case(prog, pairs, bodies, least):
     spans = [(name, {labels[f'{name}_{k}']: k for k in range(length)}) for name, length in bodies]
     return Case(prog, sim_check=steady_loop_check(addresses, spans, least),
                 plusargs=[zero_backedge_arg(addresses), '+commit_trace'])
+
+
+# CODE ACROSS THE TOP OF THE ITCM
+def wrapped_branch(source, target, top, g=None):
+    """B from source to target by the shorter way around the ITCM."""
+    return isa.b(((target - source + top // 2) % top - top // 2) // 4, g=g)
+
+
+def place_versions(prog, top, first, second):
+    """Emits one-op packets of two programs given as {address: word}, the second
+    in the image, and returns the +itcm_old words that load the first where the
+    two differ and the (address, bytes) writes that put the second back."""
+    for address in sorted(set(first) | set(second)):
+        prog.at(address)
+        emit(prog, second.get(address, first.get(address)))
+    changed = sorted(address for address in first
+                     if address in second and first[address] != second[address])
+    patches = []
+    # a write cannot wrap, so the two sides of the top get one each
+    for high in (False, True):
+        part = [address for address in changed if (address >= top // 2) == high]
+        if part:
+            patches.append((part[0], part[-1] + 4 - part[0]))
+    return [(address, first[address]) for address in changed], patches
+
+
+def flow_problems(events, region, pairs):
+    """Bubbles between two commits in region that follow each other in address
+    order or form one of the (end, start) back-edge pairs. The landing of a
+    taken branch is not timed."""
+    top_pairs = set(pairs)
+    problems = []
+    previous = None
+    for cycle, kind, _, pc in events:
+        if kind != 'commit':
+            previous = None
+            continue
+        if previous and previous[1] in region and pc in region and cycle > previous[0] + 1:
+            sequential = region[pc] == region[previous[1]] + 1
+            if sequential or (previous[1], pc) in top_pairs:
+                problems.append(f'{previous[1]:08x} to {pc:08x} took '
+                                f'{cycle - previous[0] - 1} cycles at cycle {cycle}')
+        previous = (cycle, pc)
+    return problems
