@@ -195,6 +195,24 @@ pads). ``loop_ls_move_outer_inner`` moves LS1 in the first packet of a LOOPI
 take 29 or 32 cycles. The last two tests place the LOOP1 setup at every word
 of its fetch line, because the lost cycles depend on it.
 
+Three tests place moves and returns in bodies that cross the top of the ITCM.
+They time every step from the commit trace, between two packets of a body in
+address order, across a back-edge and out of the loop, at zero cycles, and do
+not time the landing of a taken branch. The first two run their first case
+from loaded words and have the DMA write the words of the others during a
+halt. ``loop_le_move_top`` moves LE to an earlier packet while the body is held
+in the loop buffer, with the new end below the top and the end of the earlier
+pass above it. This is done in the inner loop of a nested pair whose outer
+body alone crosses the top, and in a single body that the move makes linear.
+A branch taken only in the first pass leaves other packets in the slots after
+the new end, so the packets after the exit come from fetch. A third case moves
+LE of a linear body past the top. ``loop_ls_move_wrap`` moves LS0 from below
+the top to address 0, 14 packets before the end, and from address 0 to below
+the top, 8 packets before the end, where a variant branches from the rest of
+that pass to 0x400 and back. ``loop_return_top`` takes an irq that returns to
+the start packet of a body across the top and to packets on both sides of the
+top, and checks with the log that each return lands on its packet.
+
 ``loop_move_sweep`` draws single loops and nested
 pairs of LOOP0 and LOOP1 from a fixed seed, with bodies of 4 to 30 packets,
 counts of 2 to 6 and moves to LS at every legal distance in the inner loop,
