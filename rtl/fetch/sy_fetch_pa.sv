@@ -196,7 +196,7 @@ module sy_fetch_pa
       .commit_i       (commit_i.valid),
       .commit_seq_i   (commit_i.seq[FLIGHT_W-1:0]),
       .redirect_i     (landed || redirect_i.valid),
-      .hold_i         (loop_hold),
+      .hold_i         (loop_hold || restart),
       .loop_state_i   (loop_state_i),
       .capture_i      (capture),
       .capture_slot_i (cur_slot[LOOP_SLOT_W-1:0]),
