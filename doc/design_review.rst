@@ -349,7 +349,7 @@ now run against that rule.
    * - 66
      - Proposed change: while a moved start waits, the in-body test used the old start with the wrap of the new registers, so a move to LS that unwraps or wraps the body put no address or every address in the body.
      - medium
-     - No change: the wrap is judged from the same start that the test compares against, which is the old one while the moved start waits.
+     - The wrap is judged from the same start that the test compares against, which is the old one while the moved start waits. The test of this case still lost 3 cycles in the pass of the move, because the loop buffer judged cover from the new LS at once and released the packets still to run, so nothing is released while that pass runs against the old start.
      - ``loop_ls_move_wrap``
    * - 67
      - Proposed change: a return to exactly LS of a live body (an interrupt taken at the start packet) counted as into the body and as a start still ahead, so F0 would not follow the back-edge of the unrecorded pass.
