@@ -1065,6 +1065,8 @@ class Model:
 
         if setup is not None:
             n, count, start, end = setup
+            other = self._active(1 - n)
+            inner = other is not None and self._in_body(pc, other)
             lc, ls, le = LOOP_REGS[n]
             self.cr[lc], self.cr[ls], self.cr[le] = count, start, end
             self.single_pass[n] = count == 0
@@ -1073,7 +1075,10 @@ class Model:
             self.first_pass_start[n] = start
             self._check_first_pass(pc, packet.size, (n,))
             self.start_slot[n] = None
-            self.unrecorded = False
+            # An inner setup does not end a pass that records nothing, only the
+            # back-edge of the outermost live loop does.
+            if not inner:
+                self.unrecorded = False
             self._release()
 
         self.pc = next_pc
