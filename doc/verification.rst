@@ -195,6 +195,33 @@ pads). ``loop_ls_move_outer_inner`` moves LS1 in the first packet of a LOOPI
 take 29 or 32 cycles. The last two tests place the LOOP1 setup at every word
 of its fetch line, because the lost cycles depend on it.
 
+Eight more tests place moves to LS where a pass runs from fetch and time
+every step from the commit trace, between two packets in address order,
+across a back-edge and out of the loop, at zero cycles. Most also stamp
+their passes with CYCLO. ``loop_ls_move_inner_overflow`` moves LS1 in p25 of
+a 46-packet LOOP1 body and then sets up an 8-packet LOOPI 0 of 3 passes, so
+the pass runs far past the 32nd slot, and no pass may raise loop overflow.
+``loop_ls_move_both`` moves LS in every pass of both loops, LS1 in the first
+outer packet and LS0 7 packets before the inner end, with the two end
+packets apart, on one packet and in one line, with and without DMA writes
+of spare ITCM lines. ``loop_ls_move_lc_exit`` ends a moving loop early by a
+guarded move of 1 to LC0 3 packets before its end, or moves LE0 2 packets
+on from the same place, and the exit must take no cycle.
+``loop_ls_move_branch_out`` leaves a moving loop by a taken branch while
+LC0 is still far above 1, and the 40 packets at the target must run one a
+cycle. ``loop_ls_move_alternate`` moves LS1 in o2 of every other pass of a
+24-packet body that sets up a LOOPI 0 in o10, and every outer pass must take
+36 cycles. ``loop_ls_move_first_dma`` moves LS0 in p0 or p1 of a 12-packet
+body while FIXED DMA bursts hold the ITCM bank of the first packet after the
+head, and takes an irq three times in each run, so the first back-edge after
+the first move and after each return is timed under the wait.
+``loop_ls_move_slot31`` moves LS0 in the 31st or 32nd packet of a 40-packet
+body, unguarded or guarded, and every pass must take 40 cycles. When the
+guard fails in one pass, the model decides that its 33rd packet raises loop
+overflow. ``loop_ls_move_halt_rest`` halts before p7, p8 or p9 of a pass that
+moved LS0 in p4 and resumes at once or after two steps, and every later
+back-edge must take no cycle.
+
 Three tests place moves and returns in bodies that cross the top of the ITCM.
 They time every step from the commit trace, between two packets of a body in
 address order, across a back-edge and out of the loop, at zero cycles, and do
@@ -211,7 +238,11 @@ the top to address 0, 14 packets before the end, and from address 0 to below
 the top, 8 packets before the end, where a variant branches from the rest of
 that pass to 0x400 and back. ``loop_return_top`` takes an irq that returns to
 the start packet of a body across the top and to packets on both sides of the
-top, and checks with the log that each return lands on its packet.
+top, and checks with the log that each return lands on its packet. It
+then runs a LOOPI set up 0x10 bytes below the top, whose linear body starts
+at address 0 and whose words the DMA writes over the first loop during a
+halt, and takes an irq that returns 0x08 below the top, ahead of the body.
+Every back-edge after that return must take no cycle.
 
 ``loop_move_sweep`` draws single loops and nested
 pairs of LOOP0 and LOOP1 from a fixed seed, with bodies of 4 to 30 packets,
