@@ -214,17 +214,19 @@ packet for its back-edges. A packet in a loop region that the loop buffer does
 not hold at its slot is read from the fetch buffer and captured there, so a
 pass that takes another path than the one before records over it. The pointer
 past slot 31 raises the loop-overflow exception. Such a packet waits in PA
-while a loop-register move is in flight, because after a move to LS it raises
-none. PA marks that packet with an overflow flag of its own rather than the
-packet exception, so decode keeps its ops and ``sy_ctrl`` ranks an illegal op,
-a write collision or a misaligned access of the packet ahead of the overflow.
-A setup with count 0 runs in PA as a loop with count 1, and its end packet
-writes LC to the 0 that it already holds. Captures of packets that a flush
-discards are dropped, because those packets never ran. A halt keeps the
-capture position of the oldest discarded packet, which PA stores by sequence
-tag for the packets in flight, and the flush that leaves the halt keeps it as
-well. The position includes the state of a pass after a move to LS, because a
-halt does not end that pass.
+while a guarded move to LS or a move to LC or LE is in flight, because after a
+move to LS it raises none. Behind an unguarded move to LS it leaves PA at
+once, without the overflow and unrecorded, because it runs after that commit
+or is discarded with the move. PA marks that packet with an overflow flag of
+its own rather than the packet exception, so decode keeps its ops and
+``sy_ctrl`` ranks an illegal op, a write collision or a misaligned access of
+the packet ahead of the overflow. A setup with count 0 runs in PA as a loop
+with count 1, and its end packet writes LC to the 0 that it already holds.
+Captures of packets that a flush discards are dropped, because those packets
+never ran. A halt keeps the capture position of the oldest discarded packet,
+which PA stores by sequence tag for the packets in flight, and the flush that
+leaves the halt keeps it as well. The position includes the state of a pass
+after a move to LS, because a halt does not end that pass.
 
 Neither buffer follows DMA writes. We keep the copies as the rules of the
 instruction set allow and drop them at the points the rules name:
@@ -261,33 +263,71 @@ A move to LS is read in EX1, so F0 fetches the new start a cycle after the
 commit, below the side-buffer read of interrupt entry. With the move 4
 packets before the end packet the start reaches EX1 right after it. The
 rest of the pass runs from the loop buffer against the old start, without
-capture, and the next pass is recorded from the slot of the new start.
+capture, and the next pass is recorded from the slot of the new start. An
+inner loop that runs in that rest still records its own passes, from the
+capture pointer.
 
 A move to an earlier LE keeps the loop buffer. When the pass reaches the new
 end before the line of the last packet taken from the fetch buffer, F0 fetches
 the lines after it in the same way, because the slots after the new end may
 hold other packets.
 
-A move to LS that keeps the start leaves its pass recorded up to the first
-packet that runs from the fetch buffer after the commit, and the next pass
-replays that head from the loop buffer. The lines of the packets after it have
-been popped by then, so PA keeps the line of that packet, and the back-edge of
-its loop, when that is the outermost live loop, sends F0 there. F0 takes this
-steer in the next cycle, below a moved boundary, and empties the fetch buffer,
-because the packets of the head come from the loop buffer and the lines it
-holds are the end and exit lines of the pass before. Taken later, the steer
-keeps lines as for a moved boundary. A packet in the steered lines waits for
-them rather than fetching again. A taken branch or a setup drops the steer.
-The lines arrive in time when the head is at least 2 packets longer than the
-ITCM wait of the fetch, which holds for a move in the third packet of the body
-or later.
-
 After a return into the body of a live loop, and after a move to LS once
 the pass it came in has ended, the outermost live loop neither reads nor
-captures until its next back-edge or a setup. The return clears the loop's
-capture state, so F0 follows that back-edge and it takes no cycle.
-``backedge_timing``, ``loop_ls_move_far``, ``loop_le_move_branch``,
-``loop_return_*``, ``loop_overflow_*`` and the ITCM-write tests
+captures until its next back-edge or a setup. An inner loop that starts in
+such a pass takes its start slot at the capture pointer, which stands past
+the recorded head of the outer pass, and records its own passes there, so
+its back-edges replay from the loop buffer and the outer head stays in place.
+
+A move to LS that keeps the start leaves its pass recorded up to the first
+packet that runs from the fetch buffer after the commit, and the next pass
+replays that head from the loop buffer. The lines after the head have been
+popped by then, so PA keeps the line of that packet (the rest line). A pass
+that records nothing needs its start line in the same way. F0 therefore
+follows the back-edges of such passes, inner or outer, to the first line that
+the next pass reads from the fetch buffer:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pass before the back-edge
+     - F0 follows
+     - Line
+   * - records nothing (after a return or a move)
+     - once, since the pass after it records
+     - start line
+   * - replays a head and reads an unrecorded rest (rest hint in PA)
+     - every back-edge while the hint holds
+     - rest line
+
+F0 follows once it has requested the end lines of the pass. For a loop with
+the rest hint it then fetches the next pass up to its end lines and waits
+until PA reports the followed back-edge, a cycle after the end packet leaves
+PA. It then follows the next back-edge, or fetches on to the exit lines once
+the count has dropped to 1, so the exit takes no cycle. End lines that both
+loops share are not held, because F0 cannot tell whose pass it fetches there.
+A packet that misses the line at which F0 waits is fetched again by PA. The
+hint is set at a back-edge after an unrecorded rest and ends at a back-edge
+without one, a setup, a return, a flush and a move of a loop boundary.
+
+F0 cannot follow a back-edge whose pass stopped recording after it had
+requested the end lines, such as the first one after the first move of a run.
+PA then steers F0 to the rest line or the start line at that back-edge. F0
+takes the steer in the next cycle, below a moved boundary, and empties the
+fetch buffer, because the packets of the head come from the loop buffer and
+the lines it holds are the end and exit lines of the pass before. Taken
+later, the steer keeps lines as for a moved boundary. A packet in the
+steered lines waits for them rather than fetching again. A taken branch or a
+setup drops the steer. The lines arrive in time when the head is at least 2
+packets longer than the ITCM wait of the fetch. A rest that starts in the
+line of the end packet needs neither the steer nor the hint, because PA pops
+no line before the one it reads, so that line is still at the head of the
+fetch buffer.
+
+``backedge_timing``, ``loop_ls_move_far``, ``loop_ls_move_every``,
+``loop_ls_move_inner``, ``loop_ls_move_outer_inner``, ``loop_ls_move_nested``,
+``loop_move_sweep``, ``loop_le_move_branch``, ``loop_return_*``,
+``loop_overflow_*`` and the ITCM-write tests
 (``itcm_redirect_resident``, ``loop_break_overlay``, ``loop_exit_dma_redirect``,
 ``halt_patch`` and others) check this with ``make test``.
 

@@ -91,6 +91,10 @@ module sy_fetch
   logic                             rest_steer;
   logic [ LINE_AW-1:0]              rest_line;
   logic                             rest_drop;
+  logic                             rest_loop;
+  logic [         1:0]              rearm;
+  logic [         1:0]              follow_again;
+  logic                             follow_hold;  // F0 waits at the end lines of the next pass
   logic                             rest_wait;
   logic [ LINE_AW-1:0]              rest_wait_line;
 
@@ -126,7 +130,11 @@ module sy_fetch
       .rest_steer_o   (rest_steer),
       .rest_line_o    (rest_line),
       .rest_drop_o    (rest_drop),
+      .rest_loop_o    (rest_loop),
+      .rearm_o        (rearm),
+      .follow_again_o (follow_again),
       .rest_wait_i    (rest_wait),
+      .fetch_hold_i   (follow_hold),
       .wait_line_i    (rest_wait_line),
       .vec_next_pc_i  (vec_next_pc),
       .vec_branch_i   (vec_branch_q),
@@ -174,6 +182,10 @@ module sy_fetch
   logic               refill_now;
   logic               refill_take;
   logic               branch_taken;
+  logic               rest_followed;  // F0 has followed the back-edge that steers to the rest
+  logic [        1:0] pend_go;  // PA has taken the followed back-edge, so F0 follows the next
+  logic               pend_now;
+  logic               pend_loop;
 
   assign branch_taken = commit_i.valid && commit_i.br_taken;
   assign target_now   = target_fetch && !redirect_i.valid;
@@ -204,6 +216,7 @@ module sy_fetch
     early_to_buffer = 1'b0;
     steer_now       = 1'b0;
     refill_now      = 1'b0;
+    pend_now        = 1'b0;
     if ((vec_new || vec_pend_q) && !redirect_i.valid) begin
       early_req  = 1'b1;
       early_line = vec_new ? vec_addr_i[LINE_SHIFT+:LINE_AW] : vec_addr_q[LINE_SHIFT+:LINE_AW];
@@ -220,7 +233,12 @@ module sy_fetch
       early_req  = 1'b1;
       early_line = fb_tag_q[refill_entry];
       refill_now = 1'b1;
-    end else if (run_q && !redirect_i.valid && seq_room) begin
+    end else if (|pend_go && run_q && !redirect_i.valid && seq_room) begin
+      early_req       = 1'b1;
+      early_line      = follow_start[pend_loop];
+      early_to_buffer = 1'b1;
+      pend_now        = 1'b1;
+    end else if (run_q && !redirect_i.valid && seq_room && !follow_hold) begin
       early_req       = 1'b1;
       early_to_buffer = 1'b1;
     end
@@ -230,7 +248,7 @@ module sy_fetch
     if (!rst_ni) begin
       rest_fresh_q <= 1'b0;
     end else begin
-      rest_fresh_q <= rest_steer && !steer_q && !steer && !redirect_i.valid;
+      rest_fresh_q <= rest_steer && !rest_followed && !steer_q && !steer && !redirect_i.valid;
     end
   end
 
@@ -247,7 +265,7 @@ module sy_fetch
       steer_q      <= 1'b1;
       steer_rest_q <= 1'b0;
       steer_line_q <= steer_line;
-    end else if (rest_steer && !steer_q) begin
+    end else if (rest_steer && !rest_followed && !steer_q) begin
       steer_q      <= 1'b1;
       steer_rest_q <= 1'b1;
       steer_line_q <= rest_line;
@@ -319,6 +337,12 @@ module sy_fetch
   logic    [        1:0] followed_q;
   logic    [        1:0] followed;
   logic    [        1:0] early_followed;
+  logic    [        1:0] early_done;
+  logic    [        1:0] pend_q;  // the end lines of the pass after the followed one are fetched
+  logic    [        1:0] release_q;  // and PA has taken the followed back-edge
+  logic    [        1:0] pend_live;
+  logic    [        1:0] pend_taken;
+  logic    [        1:0] second_now;
   logic    [        1:0] follow_now;
   logic    [LINE_AW-1:0] line_after;
   follow_t               early_plain;
@@ -331,16 +355,65 @@ module sy_fetch
   assign follow_ok = ret ? follow_ret_ok : follow_plain_ok;
 
   // A taken branch truncates the buffer and may drop followed start lines, so
-  // a back-edge can be followed again after it.
-  assign early_followed = (redirect_i.valid || steer_now) ? 2'b00 : followed_q;
+  // a back-edge can be followed again after it, as after a refetch or a steer.
+  // A pass that records nothing is followed once, because the pass after it
+  // records. A loop that replays a head in every pass is followed at every
+  // back-edge, and each back-edge that PA takes lets F0 follow the next one.
+  assign early_followed = (redirect_i.valid || resteer || steer_now) ? 2'b00 :
+                          followed_q & ~(rearm & follow_again);
   assign followed = target_now ? 2'b00 : early_followed;
 
+  // F0 stays one pass ahead of PA. Once it has followed a back-edge, it
+  // fetches the lines of the next pass up to its end lines and waits there
+  // until PA takes the followed back-edge. It then follows the next one, or
+  // goes on to the exit lines when the count has run out.
+  logic [1:0] pend_base;
+
+  assign pend_base = (redirect_i.valid || resteer) ? 2'b00 : pend_q;
+  assign pend_live = steer_now ? 2'b00 : pend_base;
+  assign pend_go = pend_base & (rearm | release_q) & follow_plain_ok;
+  assign pend_loop = !pend_go[0];
+  assign follow_hold = |(pend_base & follow_plain_ok);
+  assign early_done = early_followed | ({1'b0, pend_now} << pend_loop);
+
+  // The report of the back-edge before does not clear this view, because in
+  // a one-packet body it arrives in the cycle of the next back-edge.
+  logic [1:0] follow_seen;
+
+  assign follow_seen   = (redirect_i.valid || resteer || steer_now) ? 2'b00 : followed_q | pend_q;
+  assign rest_followed = follow_seen[rest_loop];
+
+  // End lines that both loops share are left to the follow of one pass at a
+  // time, because F0 cannot tell which loop's pass it is fetching there.
+  logic [1:0] end_match;
+
+  always_comb begin
+    for (int n = 0; n < 2; n++) begin
+      end_match[n] = follow_plain_ok[n] &&
+                     (early_line == follow_end[n] || early_line == follow_end[n] + LINE_AW'(1));
+    end
+    second_now = end_match & early_done & follow_again & ~{end_match[0], end_match[1]};
+  end
+
+  assign pend_taken = {2{fetch_gnt && fetch_to_buffer && !target_now}} &
+                      (({1'b0, pend_now} << pend_loop) | second_now);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_q    <= '0;
+      release_q <= '0;
+    end else begin
+      pend_q    <= ((pend_live & ~pend_taken & {2{!target_now}}) | (second_now & pend_taken)) &
+                   follow_plain_ok;
+      release_q <= pend_live & (rearm | release_q) & ~pend_taken & {2{!target_now}} &
+                   follow_plain_ok;
+    end
+  end
+
   assign early_plain = follow_pick(
-      early_line, follow_plain_ok, early_followed, follow_end, follow_start
+      early_line, follow_plain_ok, early_done, follow_end, follow_start
   );
-  assign early_ret = follow_pick(
-      early_line, follow_ret_ok, early_followed, follow_end, follow_start
-  );
+  assign early_ret = follow_pick(early_line, follow_ret_ok, early_done, follow_end, follow_start);
   assign target_plain = follow_pick(target_line, follow_plain_ok, 2'b00, follow_end, follow_start);
   assign target_ret = follow_pick(target_line, follow_ret_ok, 2'b00, follow_end, follow_start);
 
@@ -362,7 +435,8 @@ module sy_fetch
     if (!rst_ni) begin
       followed_q <= '0;
     end else begin
-      followed_q <= (followed | (follow_now & {2{fetch_gnt && fetch_to_buffer}})) & follow_ok;
+      followed_q <= (followed | (follow_now & {2{fetch_gnt && fetch_to_buffer}}) |
+                     (({1'b0, pend_now} << pend_loop) & {2{fetch_gnt && !target_now}})) & follow_ok;
     end
   end
 
@@ -674,6 +748,11 @@ module sy_fetch
   `SY_COVER(dead_copy_refilled, fetch_gnt && refill_take)
   `SY_COVER(moved_boundary_fetched, fetch_gnt && steer_now && !target_now)
   `SY_COVER(rest_of_body_fetched, fetch_gnt && steer_now && steer_rest_q && !target_now)
+  `SY_ASSERT_KNOWN(follow_known, {followed_q, pend_q, release_q})
+  `SY_ASSERT(released_while_pending, (release_q & ~pend_q) == 2'b00)
+  `SY_COVER(back_edge_followed_again, fetch_gnt && pend_now && !target_now)
+  `SY_COVER(fetch_waits_for_back_edge, follow_hold && run_q && seq_room && !early_req)
+  `SY_COVER(followed_back_edge_not_steered, rest_steer && rest_followed)
 `endif
 
 endmodule

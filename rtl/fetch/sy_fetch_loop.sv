@@ -27,6 +27,7 @@ module sy_fetch_loop
     input logic [XLEN-1:0] setup_count_i,
     input logic move_i,  // pre-decoded move to a loop register
     input logic move_n_i,
+    input logic move_start_i,  // the move writes LS and has no guard
     input logic jump_i,  // a pre-decoded B left PA in the last cycle
     input logic [XLEN-1:0] jump_dest_i,
     // decisions for the packet
@@ -57,6 +58,9 @@ module sy_fetch_loop
     output logic rest_steer_o,  // a back-edge sends F0 to the unrecorded rest of the body
     output logic [LINE_AW-1:0] rest_line_o,
     output logic rest_drop_o,  // a setup leaves PA, so a waiting steer to the rest is dropped
+    output logic rest_loop_o,  // loop whose back-edge gives that steer
+    output logic [1:0] rearm_o,  // loop n took a back-edge in the last cycle
+    output logic [1:0] follow_again_o,  // F0 follows every back-edge of loop n, not only the next
     // pipeline
     // The branch fields of the commit bundle are used by packet assembly.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -79,6 +83,8 @@ module sy_fetch_loop
   logic [1:0] hold_q;
   logic move_wait;
   logic move_flight;
+  logic start_flight;  // an unguarded move to LS has left PA and not committed
+  logic start_flight_n;
   logic start_moved;
   logic end_moved;
   logic restart_q;  // a start moved, the pass runs on to its end
@@ -93,6 +99,9 @@ module sy_fetch_loop
   logic rest_n_q;  // in the pass of this loop
   logic [XLEN-1:0] rest_from_q;  // whose start was this before the move
   logic [LINE_AW-1:0] rest_line_q;  // line of the first such packet
+  logic rest_hint_q;  // the passes of loop rest_hint_n_q replay a head and then need that line
+  logic rest_hint_n_q;
+  logic [1:0] rest_hint;
   logic [1:0] suspended;
   fetch_place_t place;  // capture position before the packet in PA
   fetch_place_t kept;  // and before the oldest packet that a flush discards
@@ -119,6 +128,9 @@ module sy_fetch_loop
   logic [SP_W-1:0] cur_slot;
   logic in_region;
   logic slot_free;
+  logic [1:0] held_unrecorded;  // an outer loop whose pass records nothing holds loop n
+  logic unrecorded;  // the packet runs after a committed move to LS and is not captured
+  logic [1:0] unrecorded_pass;  // loop n runs a pass that it does not record
 
   always_comb begin
     for (int n = 0; n < 2; n++) begin
@@ -147,9 +159,11 @@ module sy_fetch_loop
   end
 
   // An inner start inside a running outer body continues at the capture
-  // pointer, any other start opens a fresh region at slot 0.
-  assign base_slot[0] = (any_in_body[1] && !any_start[1]) ? slot_q : '0;
-  assign base_slot[1] = (any_in_body[0] && !any_start[0]) ? slot_q : '0;
+  // pointer, any other start opens a fresh region at slot 0. An inner start
+  // in an outer pass that records nothing continues at the pointer as well,
+  // so that the inner loop never records over the head of the outer pass.
+  assign base_slot[0] = ((any_in_body[1] || held_unrecorded[0]) && !any_start[1]) ? slot_q : '0;
+  assign base_slot[1] = ((any_in_body[0] || held_unrecorded[1]) && !any_start[0]) ? slot_q : '0;
   assign cur_slot = any_start[0] ? base_slot[0] : any_start[1] ? base_slot[1] : slot_q;
 
   // The slot is either the capture pointer or zero, so the loop buffer reads
@@ -158,9 +172,9 @@ module sy_fetch_loop
 
   always_comb begin
     if (any_start[0]) begin
-      slot_zero = !(any_in_body[1] && !any_start[1]);
+      slot_zero = !((any_in_body[1] || held_unrecorded[0]) && !any_start[1]);
     end else if (any_start[1]) begin
-      slot_zero = !any_in_body[0];
+      slot_zero = !(any_in_body[0] || held_unrecorded[1]);
     end else begin
       slot_zero = 1'b0;
     end
@@ -200,9 +214,11 @@ module sy_fetch_loop
   // loop is in flight, because the queue runs up to three packets ahead of EX1.
   // A packet past the last slot waits for the moves in flight as well,
   // because one of them may be a move to LS, after which it raises no overflow.
+  // It need not wait for an unguarded move to LS, which commits before it or
+  // is discarded with it.
   assign stall_o = |(end_hit & (hold_q | ~{loop_q[1].known, loop_q[0].known})) || |old_end_hit ||
                    (setup_i && pend_count_q[setup_n_i] == 2'd2) || move_wait ||
-                   (in_region && !slot_free && !restart_q && move_flight);
+                   (in_region && !slot_free && !unrecorded && move_flight && !start_flight);
 
   assign count_write_o = count_write;
   assign count_o = count_dec;
@@ -269,6 +285,13 @@ module sy_fetch_loop
     end
   end
 
+  always_comb begin
+    for (int n = 0; n < 2; n++) begin
+      unrecorded_pass[n] = live[n] && !loop_q[n].started && !loop_q[n].fresh;
+    end
+  end
+  assign held_unrecorded = {unrecorded_pass[0] && live[1] && !outer, unrecorded_pass[1] && outer};
+
   assign suspend    = ret && |lands_in;
   assign unfollowed = {|lands_in && outer, |lands_in && !outer};
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -300,8 +323,8 @@ module sy_fetch_loop
     logic [           LINE_AW-1:0] start;
     logic                          base;
     for (int n = 0; n < 2; n++) begin
-      base = live[n] && loop_q[n].known && loop_q[n].count > XLEN'(1) && !loop_q[n].started &&
-             !loop_q[n].body && !setup_pend[n];
+      base = live[n] && loop_q[n].known && loop_q[n].count > XLEN'(1) && !loop_q[n].body &&
+             !setup_pend[n];
       if (flush_i) begin
         last = loop_state_i.last[n][LINE_SHIFT+LINE_AW-1:2];
         start = loop_state_i.start[n][LINE_SHIFT+:LINE_AW];
@@ -311,8 +334,11 @@ module sy_fetch_loop
       end else begin
         last = loop_q[n].last[LINE_SHIFT+LINE_AW-1:2];
         start = loop_q[n].start[LINE_SHIFT+:LINE_AW];
-        follow_ok_o[n] = base && !loop_q[n].fresh;
-        follow_ret_ok_o[n] = base && (!ret_fresh[n] || unfollowed[n]);
+        follow_ok_o[n] = base && ((!loop_q[n].started && !loop_q[n].fresh) || rest_hint[n]);
+        follow_ret_ok_o[n] = base && !loop_q[n].started && (!ret_fresh[n] || unfollowed[n]);
+        if (rest_hint[n]) begin
+          start = rest_line_q;
+        end
       end
       follow_end_o[n]   = last[LINE_SHIFT+:LINE_AW] - LINE_AW'(last[LINE_SHIFT-1:2] == '0);
       follow_start_o[n] = start;
@@ -434,6 +460,7 @@ module sy_fetch_loop
       .setup_count_i     (setup_count_i),
       .move_i            (move_i),
       .move_n_i          (move_n_i),
+      .move_start_i      (move_start_i),
       .commit_i          (commit_i),
       .ret_i             (ret),
       .suspend_i         (unfollowed & {2{suspend}}),
@@ -454,7 +481,9 @@ module sy_fetch_loop
       .pend_count_o      (pend_count_q),
       .hold_o            (hold_q),
       .move_wait_o       (move_wait),
-      .move_flight_o     (move_flight)
+      .move_flight_o     (move_flight),
+      .start_flight_o    (start_flight),
+      .start_flight_n_o  (start_flight_n)
   );
 
   // FETCH STREAM MARK
@@ -563,7 +592,18 @@ module sy_fetch_loop
   end
 
 
-  assign restart_o    = restart_q;
+  // An inner loop that runs in the rest of the pass still records its own
+  // passes at the capture pointer, so that its back-edges replay them.
+  logic inner_kept;
+
+  assign inner_kept = restart_n_q == outer && (in_body[!restart_n_q] || start_hit[!restart_n_q]);
+  // A packet past the last slot that leaves behind an unguarded move to LS
+  // runs after its commit, so it raises no overflow either.
+  logic past_move;
+
+  assign unrecorded   = restart_q && !inner_kept;
+  assign past_move    = in_region && !slot_free && start_flight;
+  assign restart_o    = unrecorded || past_move;
   assign steer_o      = steer;
   assign steer_line_o = commit_i.creg_data[LINE_SHIFT+:LINE_AW];
 
@@ -571,16 +611,15 @@ module sy_fetch_loop
   // A move to LS that keeps the start leaves its pass recorded only up to the
   // first packet that ran from the fetch buffer after the commit. The next
   // pass replays that head and then needs the lines of the rest, which this
-  // pass has popped, so its back-edge sends F0 to the first of them. An inner
-  // move suspends the outer loop and gets no steer.
+  // pass has popped. The moved loop may be the inner or the outer one.
   // The end packet of the moved loop, a setup of it and a setup outside its
   // body end the record, but a setup of the inner loop inside it does not.
   logic rest_n;
   logic rest_first;
   logic rest_done;
 
-  assign rest_n = rest_q ? rest_n_q : restart_n_q;
-  assign rest_first = emit_i && restart_q && in_region && !buffered_i && !rest_q;
+  assign rest_n = rest_q ? rest_n_q : restart_q ? restart_n_q : start_flight_n;
+  assign rest_first = emit_i && (restart_q || past_move) && in_region && !buffered_i && !rest_q;
   assign rest_done  = emit_i && ((rest_n ? take1 : end_hit[0]) ||
                                  (setup_i && (setup_n_i == rest_n || !in_body[rest_n])));
 
@@ -598,21 +637,82 @@ module sy_fetch_loop
         rest_q <= 1'b0;
       end else if (rest_first) begin
         rest_q   <= 1'b1;
-        rest_n_q <= restart_n_q;
+        rest_n_q <= rest_n;
       end
       if (rest_first) begin
-        rest_from_q <= restart_from_q;
+        rest_from_q <= restart_q ? restart_from_q : loop_q[start_flight_n].start;
         rest_line_q <= pc_i[LINE_SHIFT+:LINE_AW];
       end
     end
   end
 
   // Only a committed taken branch with delay packets left blocks the steer.
-  assign rest_steer_o = rest_q && emit_i && (rest_n_q ? back1 : back0) && rest_n_q == outer &&
-                        !suspend_q && loop_q[rest_n_q].start == rest_from_q && !setup_i &&
-                        !branch_open_i;
-  assign rest_line_o = rest_line_q;
+  // A rest that starts in the line of the end packet needs none, because PA
+  // pops no line up to that packet and the line waits at the head of the
+  // fetch buffer.
+  logic rest_back;
+
+  assign rest_back = rest_q && emit_i && (rest_n_q ? back1 : back0) &&
+                     loop_q[rest_n_q].start == rest_from_q && !setup_i && !branch_open_i &&
+                     rest_line_q != loop_q[rest_n_q].last[LINE_SHIFT+:LINE_AW];
+  // The back-edge of a pass that records nothing needs the start line, which
+  // F0 missed when the pass stopped recording after it had passed the end
+  // lines. F0 takes either steer only when it has not followed that back-edge.
+  logic rest_pass;
+  logic back_loop;
+  logic unrecorded_back;
+
+  assign rest_pass = rest_back && !(suspend_q && suspend_n_q == rest_n_q);
+  assign back_loop = !back0;
+  assign unrecorded_back = emit_i && back && !setup_i && !branch_open_i &&
+                        follow_ok_o[back_loop] && !loop_q[back_loop].started &&
+                        !start_hit[back_loop];
+  assign rest_steer_o = rest_pass || unrecorded_back;
+  assign rest_line_o = rest_pass ? rest_line_q : loop_q[back_loop].start[LINE_SHIFT+:LINE_AW];
   assign rest_drop_o = emit_i && setup_i;
+  assign rest_loop_o = rest_pass ? rest_n_q : back_loop;
+
+  // FOLLOWING THE REST
+  // A loop that moves LS in every pass replays the same head each time, so
+  // once a back-edge has needed the rest, F0 follows the next ones to the
+  // rest line ahead of PA, as for a pass that runs from the fetch buffer. The
+  // steer above then serves only a back-edge that F0 has not followed. A pass
+  // that ends with no unrecorded rest, a setup, a return, a flush and a moved
+  // boundary end the hint.
+  logic hint_end;
+
+  assign hint_end = flush_i || ret || (emit_i && setup_i) || end_moved ||
+                    (start_moved && commit_i.creg_data != moved_from) ||
+                    (emit_i && (rest_hint_n_q ? back1 : back0)) || !live[rest_hint_n_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rest_hint_q   <= 1'b0;
+      rest_hint_n_q <= 1'b0;
+    end else if (rest_back && !flush_i && !ret) begin
+      rest_hint_q   <= 1'b1;
+      rest_hint_n_q <= rest_n_q;
+    end else if (hint_end) begin
+      rest_hint_q <= 1'b0;
+    end
+  end
+
+  assign rest_hint = {rest_hint_q && rest_hint_n_q, rest_hint_q && !rest_hint_n_q};
+  assign follow_again_o = rest_hint;
+
+  // F0 follows at most one back-edge of a loop ahead of PA, so it learns of
+  // each back-edge that PA takes.
+  logic [1:0] rearm_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rearm_q <= '0;
+    end else begin
+      rearm_q <= {emit_i && back1, emit_i && back0};
+    end
+  end
+
+  assign rearm_o = rearm_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -620,7 +720,8 @@ module sy_fetch_loop
 
   assign known = {loop_q[1].known, loop_q[0].known};
 
-  `SY_ASSERT_KNOWN(state_known, {slot_q, stream_line_q, tail_q, restart_q, rest_q})
+  `SY_ASSERT_KNOWN(state_known, {slot_q, stream_line_q, tail_q, restart_q, rest_q, rest_hint_q,
+                                 rearm_q})
   `SY_ASSERT(pointer_in_range, slot_q <= SP_W'(LOOP_SLOTS))
   `SY_ASSERT(slot_from_two, cur_slot == (slot_zero ? SP_W'(0) : slot_q))
   `SY_ASSERT_NEVER(decision_while_held, emit_i && stall_o)
@@ -638,6 +739,12 @@ module sy_fetch_loop
   `SY_COVER(return_into_body, ret && (live[0] || live[1]))
   `SY_COVER(suspended_back_edge, suspend_q && emit_i && back)
   `SY_COVER(rest_of_body_steers, rest_steer_o)
+  `SY_COVER(inner_start_at_pointer, emit_i && |(any_start & held_unrecorded) && !slot_zero)
+  `SY_COVER(inner_recorded_after_move, emit_i && restart_q && inner_kept && !buffered_i)
+  `SY_COVER(past_last_slot_behind_move, emit_i && past_move)
+  `SY_COVER(rest_followed_ahead, |(rest_hint & follow_ok_o))
+  `SY_COVER(unrecorded_back_edge_steers, unrecorded_back)
+  `SY_COVER(inner_rest_steers, rest_pass && !rest_n_q && outer)
 `endif
 
 endmodule

@@ -26,6 +26,7 @@ module sy_fetch_loop_state
     input logic [XLEN-1:0] setup_count_i,
     input logic move_i,
     input logic move_n_i,
+    input logic move_start_i,
     // committed packet and its effects on the loop buffer
     // The branch fields of the commit bundle are used by packet assembly.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -51,7 +52,9 @@ module sy_fetch_loop_state
     output logic [1:0][1:0] pend_count_o,
     output logic [1:0] hold_o,  // a setup or move in flight may change the loop
     output logic move_wait_o,  // the packet in PA waits for a move
-    output logic move_flight_o  // a loop-register move has left PA and not committed
+    output logic move_flight_o,  // a loop-register move has left PA and not committed
+    output logic start_flight_o,  // and one of them is an unguarded move to LS
+    output logic start_flight_n_o  // of this loop, the youngest if several
 );
 
   fetch_loop_t [1:0] loop_q;
@@ -75,6 +78,9 @@ module sy_fetch_loop_state
 
   logic [MOVE_WIN-1:0] move_flight_q;  // uncommitted moves, by sequence tag
   logic [MOVE_WIN-1:0] move_flight_d;
+  logic [MOVE_WIN-1:0] start_flight_q;  // the unguarded moves to LS among them
+  logic [MOVE_WIN-1:0] start_flight_d;
+  logic                start_flight_n_q;
 
   always_comb begin
     move_wait_o = 1'b0;
@@ -131,14 +137,15 @@ module sy_fetch_loop_state
     logic [1:0] move_field;
     logic       into_saved;
 
-    loop_d        = loop_q;
-    saved_d       = saved_q;
-    middle_d      = middle_q;
-    pend_count_d  = pend_count_q;
-    pend_seq_d    = pend_seq_q;
-    hold_d        = hold_q;
-    hold_seq_d    = hold_seq_q;
-    move_flight_d = move_flight_q;
+    loop_d         = loop_q;
+    saved_d        = saved_q;
+    middle_d       = middle_q;
+    pend_count_d   = pend_count_q;
+    pend_seq_d     = pend_seq_q;
+    hold_d         = hold_q;
+    hold_seq_d     = hold_seq_q;
+    move_flight_d  = move_flight_q;
+    start_flight_d = start_flight_q;
 
     // decisions of the packet leaving PA, on every copy they concern
     if (emit_i) begin
@@ -265,10 +272,12 @@ module sy_fetch_loop_state
     end
 
     if (commit_i.valid) begin
-      move_flight_d[commit_i.seq[MOVE_AW-1:0]] = 1'b0;
+      move_flight_d[commit_i.seq[MOVE_AW-1:0]]  = 1'b0;
+      start_flight_d[commit_i.seq[MOVE_AW-1:0]] = 1'b0;
     end
     if (emit_i && move_i) begin
-      move_flight_d[seq_i[MOVE_AW-1:0]] = 1'b1;
+      move_flight_d[seq_i[MOVE_AW-1:0]]  = 1'b1;
+      start_flight_d[seq_i[MOVE_AW-1:0]] = move_start_i;
     end
 
     // A return into a body records nothing until the next back-edge of the
@@ -312,40 +321,49 @@ module sy_fetch_loop_state
         end
         hold_seq_d[n] = restart_seq_i;
       end
-      pend_count_d  = '0;
-      hold_d        = flush_vec_i ? 2'b11 : 2'b00;
-      move_flight_d = '0;
+      pend_count_d   = '0;
+      hold_d         = flush_vec_i ? 2'b11 : 2'b00;
+      move_flight_d  = '0;
+      start_flight_d = '0;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      loop_q        <= '0;
-      saved_q       <= '0;
-      middle_q      <= '0;
-      pend_count_q  <= '0;
-      pend_seq_q    <= '0;
-      hold_q        <= '0;
-      hold_seq_q    <= '0;
-      move_flight_q <= '0;
+      loop_q           <= '0;
+      saved_q          <= '0;
+      middle_q         <= '0;
+      pend_count_q     <= '0;
+      pend_seq_q       <= '0;
+      hold_q           <= '0;
+      hold_seq_q       <= '0;
+      move_flight_q    <= '0;
+      start_flight_q   <= '0;
+      start_flight_n_q <= 1'b0;
     end else begin
-      loop_q        <= loop_d;
-      saved_q       <= saved_d;
-      middle_q      <= middle_d;
-      pend_count_q  <= pend_count_d;
-      pend_seq_q    <= pend_seq_d;
-      hold_q        <= hold_d;
-      hold_seq_q    <= hold_seq_d;
-      move_flight_q <= move_flight_d;
+      loop_q         <= loop_d;
+      saved_q        <= saved_d;
+      middle_q       <= middle_d;
+      pend_count_q   <= pend_count_d;
+      pend_seq_q     <= pend_seq_d;
+      hold_q         <= hold_d;
+      hold_seq_q     <= hold_seq_d;
+      move_flight_q  <= move_flight_d;
+      start_flight_q <= start_flight_d;
+      if (emit_i && move_i && move_start_i) begin
+        start_flight_n_q <= move_n_i;
+      end
     end
   end
 
-  assign loop_o        = loop_q;
-  assign saved_o       = saved_q;
-  assign middle_o      = middle_q;
-  assign pend_count_o  = pend_count_q;
-  assign hold_o        = hold_q;
-  assign move_flight_o = |move_flight_q;
+  assign loop_o           = loop_q;
+  assign saved_o          = saved_q;
+  assign middle_o         = middle_q;
+  assign pend_count_o     = pend_count_q;
+  assign hold_o           = hold_q;
+  assign move_flight_o    = |move_flight_q;
+  assign start_flight_o   = |start_flight_q;
+  assign start_flight_n_o = start_flight_n_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -357,6 +375,8 @@ module sy_fetch_loop_state
   `SY_COVER(two_provisional_setups, pend_count_q[0] == 2'd2 || pend_count_q[1] == 2'd2)
   `SY_COVER(setup_dropped, commit_i.valid && commit_i.loop_drop)
   `SY_COVER(packet_waits_for_move, move_wait_o)
+  `SY_ASSERT(start_moves_are_moves, (start_flight_q & ~move_flight_q) == '0)
+  `SY_COVER(start_move_in_flight, |start_flight_q)
   `SY_COVER(count_zero_setup, emit_i && setup_i && setup_imm_i && setup_count_i == '0)
 `endif
 

@@ -39,7 +39,11 @@ module sy_fetch_pa
     output logic rest_steer_o,
     output logic [LINE_AW-1:0] rest_line_o,
     output logic rest_drop_o,
+    output logic rest_loop_o,
+    output logic [1:0] rearm_o,  // loop n took a back-edge in the last cycle
+    output logic [1:0] follow_again_o,
     input logic rest_wait_i,  // F0 has yet to take a steer to the rest of a body
+    input logic fetch_hold_i,  // F0 waits at the end lines of a pass for a back-edge
     input logic [LINE_AW-1:0] wait_line_i,
     // side-buffer packet
     input logic [XLEN-1:0] vec_next_pc_i,
@@ -249,6 +253,7 @@ module sy_fetch_pa
   logic [XLEN-1:0] setup_count;
   logic            is_loop_move;
   logic            move_n;
+  logic            move_start;
 
   sy_fetch_predecode #(
       .ISSUE_W   (ISSUE_W),
@@ -279,7 +284,8 @@ module sy_fetch_pa
       .setup_last_o    (setup_last),
       .setup_count_o   (setup_count),
       .move_o          (is_loop_move),
-      .move_n_o        (move_n)
+      .move_n_o        (move_n),
+      .move_start_o    (move_start)
   );
 
   // HARDWARE LOOPS
@@ -316,6 +322,7 @@ module sy_fetch_pa
       .setup_count_i (setup_count),
       .move_i        (is_loop_move),
       .move_n_i      (move_n),
+      .move_start_i  (move_start),
       .jump_i        (jump_q),
       .jump_dest_i   (branch_dest),
       .count_write_o (count_write),
@@ -343,6 +350,9 @@ module sy_fetch_pa
       .rest_steer_o   (rest_steer_o),
       .rest_line_o    (rest_line_o),
       .rest_drop_o    (rest_drop_o),
+      .rest_loop_o    (rest_loop_o),
+      .rearm_o        (rearm_o),
+      .follow_again_o (follow_again_o),
       .commit_i       (commit_i),
       .loop_state_i   (loop_state_i),
       .flush_i        (redirect_i.valid),
@@ -494,10 +504,13 @@ module sy_fetch_pa
 
   assign pop_o = (run_i && !resteer_q && (!lb_hit || at_target_q) && found) ?
                  (FB_AW + 1)'(hit_rel) : '0;
-  assign miss_first = !found &&
-                      (fetch_line_i != pc_line || fb_count_i > (FB_AW + 1)'(FB_LINES - 2));
+  // F0 may wait at the line that PA misses only for a back-edge that PA has
+  // yet to reach, so PA fetches again rather than waiting for it.
+  assign miss_first = !found && (fetch_line_i != pc_line || fetch_hold_i ||
+                                 fb_count_i > (FB_AW + 1)'(FB_LINES - 2));
   assign miss_next = found && line_valid && crosses &&
-                     (next_in_use ? !next_tag_ok : fetch_line_i != pc_line + LINE_AW'(1));
+                     (next_in_use ? !next_tag_ok : fetch_line_i != pc_line + LINE_AW'(1) ||
+                                    fetch_hold_i);
   // A packet whose line a waiting steer to the rest of a body will bring
   // waits for it, because a refetch would flush that line again.
   logic rest_wait;
