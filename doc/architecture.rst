@@ -278,6 +278,8 @@ captures until its next back-edge or a setup. An inner loop that starts in
 such a pass takes its start slot at the capture pointer, which stands past
 the recorded head of the outer pass, and records its own passes there, so
 its back-edges replay from the loop buffer and the outer head stays in place.
+It captures only while a slot is free and raises no loop overflow before the
+outer back-edge, as the instruction set has it for that pass.
 
 A move to LS that keeps the start leaves its pass recorded up to the first
 packet that runs from the fetch buffer after the commit, and the next pass
@@ -301,14 +303,19 @@ the next pass reads from the fetch buffer:
      - rest line
 
 F0 follows once it has requested the end lines of the pass. For a loop with
-the rest hint it then fetches the next pass up to its end lines and waits
-until PA reports the followed back-edge, a cycle after the end packet leaves
-PA. It then follows the next back-edge, or fetches on to the exit lines once
-the count has dropped to 1, so the exit takes no cycle. End lines that both
-loops share are not held, because F0 cannot tell whose pass it fetches there.
-A packet that misses the line at which F0 waits is fetched again by PA. The
-hint is set at a back-edge after an unrecorded rest and ends at a back-edge
-without one, a setup, a return, a flush and a move of a loop boundary.
+the rest hint it then fetches the next pass up to the line after its end
+packet and waits until PA reports the followed back-edge, a cycle after the
+end packet leaves PA. It then follows the next back-edge, or fetches on to
+the exit lines once the count has dropped to 1, so the exit takes no cycle,
+and a pass cut short by a move to LC or lengthened by a move to LE finds its
+next line as well. End lines that both loops share are not held, because F0
+cannot tell whose pass it fetches there. A packet that misses the line at
+which F0 waits is fetched again by PA. The hint is set at the first packet of
+an unrecorded rest and ends at a back-edge without one, a setup of that loop,
+a return, a flush, a move of a boundary of that loop and a move to LS of the
+other loop. The last keeps F0 from fetching an outer pass ahead while the
+inner passes read their rest from the fetch buffer, whose lookup would find
+the copies of the next outer pass first.
 
 F0 cannot follow a back-edge whose pass stopped recording after it had
 requested the end lines, such as the first one after the first move of a run.

@@ -78,6 +78,7 @@ module sy_fetch
   logic [         1:0]              follow_plain_ok;
   logic [         1:0]              follow_ret_ok;
   logic [         1:0][LINE_AW-1:0] follow_end;
+  logic [         1:0][LINE_AW-1:0] follow_last;
   logic [         1:0][LINE_AW-1:0] follow_start;
   logic                             dma_write;
   logic [ LINE_AW-1:0]              dma_line;
@@ -123,6 +124,7 @@ module sy_fetch
       .follow_ok_o    (follow_plain_ok),
       .follow_ret_ok_o(follow_ret_ok),
       .follow_end_o   (follow_end),
+      .follow_last_o  (follow_last),
       .follow_start_o (follow_start),
       .landed_o       (landed),
       .steer_o        (steer),
@@ -383,14 +385,16 @@ module sy_fetch
   assign follow_seen   = (redirect_i.valid || resteer || steer_now) ? 2'b00 : followed_q | pend_q;
   assign rest_followed = follow_seen[rest_loop];
 
-  // End lines that both loops share are left to the follow of one pass at a
+  // F0 waits only once it has requested the line after the end packet too,
+  // which a pass that falls through early or a later end would need. End
+  // lines that both loops share are left to the follow of one pass at a
   // time, because F0 cannot tell which loop's pass it is fetching there.
   logic [1:0] end_match;
 
   always_comb begin
     for (int n = 0; n < 2; n++) begin
       end_match[n] = follow_plain_ok[n] &&
-                     (early_line == follow_end[n] || early_line == follow_end[n] + LINE_AW'(1));
+                     (early_line == follow_last[n] || early_line == follow_last[n] + LINE_AW'(1));
     end
     second_now = end_match & early_done & follow_again & ~{end_match[0], end_match[1]};
   end

@@ -52,6 +52,7 @@ module sy_fetch_loop
     output logic [1:0] follow_ok_o,  // no return commits this cycle
     output logic [1:0] follow_ret_ok_o,  // a return commits this cycle
     output logic [1:0][LINE_AW-1:0] follow_end_o,
+    output logic [1:0][LINE_AW-1:0] follow_last_o,  // line of the end packet
     output logic [1:0][LINE_AW-1:0] follow_start_o,
     output logic steer_o,  // a committed move sends F0 to a new loop boundary
     output logic [LINE_AW-1:0] steer_line_o,
@@ -130,6 +131,7 @@ module sy_fetch_loop
   logic slot_free;
   logic [1:0] held_unrecorded;  // an outer loop whose pass records nothing holds loop n
   logic unrecorded;  // the packet runs after a committed move to LS and is not captured
+  logic no_record;  // and neither is this one, nor does it raise an overflow
   logic [1:0] unrecorded_pass;  // loop n runs a pass that it does not record
 
   always_comb begin
@@ -218,7 +220,7 @@ module sy_fetch_loop
   // is discarded with it.
   assign stall_o = |(end_hit & (hold_q | ~{loop_q[1].known, loop_q[0].known})) || |old_end_hit ||
                    (setup_i && pend_count_q[setup_n_i] == 2'd2) || move_wait ||
-                   (in_region && !slot_free && !unrecorded && move_flight && !start_flight);
+                   (in_region && !slot_free && !no_record && move_flight);
 
   assign count_write_o = count_write;
   assign count_o = count_dec;
@@ -341,6 +343,7 @@ module sy_fetch_loop
         end
       end
       follow_end_o[n]   = last[LINE_SHIFT+:LINE_AW] - LINE_AW'(last[LINE_SHIFT-1:2] == '0);
+      follow_last_o[n]  = last[LINE_SHIFT+:LINE_AW];
       follow_start_o[n] = start;
     end
   end
@@ -598,12 +601,21 @@ module sy_fetch_loop
 
   assign inner_kept = restart_n_q == outer && (in_body[!restart_n_q] || start_hit[!restart_n_q]);
   // A packet past the last slot that leaves behind an unguarded move to LS
-  // runs after its commit, so it raises no overflow either.
+  // runs after its commit, so it raises no overflow either. Nor does an inner
+  // packet in an outer pass that records nothing, which is captured only
+  // while a slot is free, because that pass raises no overflow until the
+  // outer back-edge.
   logic past_move;
+  logic [1:0] free_inner;
+  logic inner_full;
 
+  assign free_inner = ((in_body | start_hit) & held_unrecorded) |
+                      ({2{restart_q && inner_kept}} & {!restart_n_q, restart_n_q});
+  assign inner_full   = in_region && !slot_free && |free_inner;
   assign unrecorded   = restart_q && !inner_kept;
   assign past_move    = in_region && !slot_free && start_flight;
-  assign restart_o    = unrecorded || past_move;
+  assign no_record    = unrecorded || past_move || inner_full;
+  assign restart_o    = no_record;
   assign steer_o      = steer;
   assign steer_line_o = commit_i.creg_data[LINE_SHIFT+:LINE_AW];
 
@@ -615,11 +627,24 @@ module sy_fetch_loop
   // The end packet of the moved loop, a setup of it and a setup outside its
   // body end the record, but a setup of the inner loop inside it does not.
   logic rest_n;
+  logic [XLEN-1:0] rest_from_d;
   logic rest_first;
   logic rest_done;
 
-  assign rest_n = rest_q ? rest_n_q : restart_q ? restart_n_q : start_flight_n;
-  assign rest_first = emit_i && (restart_q || past_move) && in_region && !buffered_i && !rest_q;
+  always_comb begin
+    if (rest_q) begin
+      rest_n = rest_n_q;
+    end else if (restart_q) begin
+      rest_n = restart_n_q;
+    end else if (past_move) begin
+      rest_n = start_flight_n;
+    end else begin
+      rest_n = free_inner[1];
+    end
+  end
+  assign rest_first = emit_i && (restart_q || past_move || inner_full) && in_region &&
+                      !buffered_i && !rest_q;
+  assign rest_from_d = restart_q ? restart_from_q : loop_q[rest_n].start;
   assign rest_done  = emit_i && ((rest_n ? take1 : end_hit[0]) ||
                                  (setup_i && (setup_n_i == rest_n || !in_body[rest_n])));
 
@@ -640,7 +665,7 @@ module sy_fetch_loop
         rest_n_q <= rest_n;
       end
       if (rest_first) begin
-        rest_from_q <= restart_q ? restart_from_q : loop_q[start_flight_n].start;
+        rest_from_q <= rest_from_d;
         rest_line_q <= pc_i[LINE_SHIFT+:LINE_AW];
       end
     end
@@ -674,24 +699,37 @@ module sy_fetch_loop
 
   // FOLLOWING THE REST
   // A loop that moves LS in every pass replays the same head each time, so
-  // once a back-edge has needed the rest, F0 follows the next ones to the
+  // from the first packet of its rest on, F0 follows its back-edges to the
   // rest line ahead of PA, as for a pass that runs from the fetch buffer. The
   // steer above then serves only a back-edge that F0 has not followed. A pass
-  // that ends with no unrecorded rest, a setup, a return, a flush and a moved
-  // boundary end the hint.
+  // that ends with no unrecorded rest, a setup of that loop, a return, a
+  // flush and a moved boundary end the hint. An inner setup leaves the hint
+  // of the outer loop, whose passes it does not change, but a move to LS of
+  // the other loop ends it: the passes of that loop then read their rest from
+  // the fetch buffer, whose lookup would find the copies fetched for the next
+  // outer pass first.
+  logic hint_first;
   logic hint_end;
 
-  assign hint_end = flush_i || ret || (emit_i && setup_i) || end_moved ||
-                    (start_moved && commit_i.creg_data != moved_from) ||
+  assign hint_first = rest_first && loop_q[rest_n].start == rest_from_d &&
+                      pc_i[LINE_SHIFT+:LINE_AW] != loop_q[rest_n].last[LINE_SHIFT+:LINE_AW];
+  assign hint_end = flush_i || ret || (emit_i && setup_i && setup_n_i == rest_hint_n_q) ||
+                    end_moved || (start_moved && commit_i.creg_data != moved_from) ||
+                    (start_moved && moved_loop != rest_hint_n_q) ||
                     (emit_i && (rest_hint_n_q ? back1 : back0)) || !live[rest_hint_n_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rest_hint_q   <= 1'b0;
       rest_hint_n_q <= 1'b0;
-    end else if (rest_back && !flush_i && !ret) begin
+    end else if (flush_i || ret) begin
+      rest_hint_q <= 1'b0;
+    end else if (rest_back) begin
       rest_hint_q   <= 1'b1;
       rest_hint_n_q <= rest_n_q;
+    end else if (hint_first) begin
+      rest_hint_q   <= 1'b1;
+      rest_hint_n_q <= rest_n;
     end else if (hint_end) begin
       rest_hint_q <= 1'b0;
     end
