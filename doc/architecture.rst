@@ -274,18 +274,21 @@ hold other packets.
 
 After a return into the body of a live loop, and after a move to LS once
 the pass it came in has ended, the outermost live loop neither reads nor
-captures until its next back-edge or a setup. An inner loop that starts in
-such a pass takes its start slot at the capture pointer, which stands past
-the recorded head of the outer pass, and records its own passes there, so
-its back-edges replay from the loop buffer and the outer head stays in place.
+captures until its next back-edge or a setup. The capture pointer still
+counts the outer packets of such a pass, so an inner loop that starts in it
+takes the slots that it has in a recorded pass and records its own passes
+there. Its back-edges replay from the loop buffer, and the outer head and the
+outer packets keep their slots.
 It captures only while a slot is free and raises no loop overflow before the
 outer back-edge, as the instruction set has it for that pass.
 
 A move to LS that keeps the start leaves its pass recorded up to the first
 packet that runs from the fetch buffer after the commit, and the next pass
 replays that head from the loop buffer. The lines after the head have been
-popped by then, so PA keeps the line of that packet (the rest line). A pass
-that records nothing needs its start line in the same way. F0 therefore
+popped by then, so PA keeps the line of that packet (the rest line), one for
+each loop, since an inner loop can move LS in the rest of an outer pass that
+moved LS as well. A pass that records nothing needs its start line in the
+same way. F0 therefore
 follows the back-edges of such passes, inner or outer, to the first line that
 the next pass reads from the fetch buffer:
 
@@ -312,8 +315,8 @@ next line as well. End lines that both loops share are not held, because F0
 cannot tell whose pass it fetches there. A packet that misses the line at
 which F0 waits is fetched again by PA. The hint is set at the first packet of
 an unrecorded rest and ends at a back-edge without one, a setup of that loop,
-a return, a flush, a move of a boundary of that loop and a move to LS of the
-other loop. The last keeps F0 from fetching an outer pass ahead while the
+a taken branch out of its body, a return, a flush, a move of a loop boundary
+and a move to LS of the other loop. The last keeps F0 from fetching an outer pass ahead while the
 inner passes read their rest from the fetch buffer, whose lookup would find
 the copies of the next outer pass first.
 

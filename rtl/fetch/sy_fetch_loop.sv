@@ -96,13 +96,10 @@ module sy_fetch_loop
   logic [1:0] restarting;
   logic suspend_q;  // a return landed in a body, nothing is recorded
   logic suspend_n_q;  // in the body of this loop, the outermost live one
-  logic rest_q;  // a packet of the restarted pass ran unrecorded from the fetch buffer
-  logic rest_n_q;  // in the pass of this loop
-  logic [XLEN-1:0] rest_from_q;  // whose start was this before the move
-  logic [LINE_AW-1:0] rest_line_q;  // line of the first such packet
-  logic rest_hint_q;  // the passes of loop rest_hint_n_q replay a head and then need that line
-  logic rest_hint_n_q;
-  logic [1:0] rest_hint;
+  logic [1:0] rest_q;  // a packet of the pass of loop n ran unrecorded from the fetch buffer
+  logic [1:0][XLEN-1:0] rest_from_q;  // whose start was this before the move
+  logic [1:0][LINE_AW-1:0] rest_line_q;  // line of the first such packet
+  logic [1:0] rest_hint_q;  // the passes of loop n replay a head and then need that line
   logic [1:0] suspended;
   fetch_place_t place;  // capture position before the packet in PA
   fetch_place_t kept;  // and before the oldest packet that a flush discards
@@ -336,10 +333,10 @@ module sy_fetch_loop
       end else begin
         last = loop_q[n].last[LINE_SHIFT+LINE_AW-1:2];
         start = loop_q[n].start[LINE_SHIFT+:LINE_AW];
-        follow_ok_o[n] = base && ((!loop_q[n].started && !loop_q[n].fresh) || rest_hint[n]);
+        follow_ok_o[n] = base && ((!loop_q[n].started && !loop_q[n].fresh) || rest_hint_q[n]);
         follow_ret_ok_o[n] = base && !loop_q[n].started && (!ret_fresh[n] || unfollowed[n]);
-        if (rest_hint[n]) begin
-          start = rest_line_q;
+        if (rest_hint_q[n]) begin
+          start = rest_line_q[n];
         end
       end
       follow_end_o[n]   = last[LINE_SHIFT+:LINE_AW] - LINE_AW'(last[LINE_SHIFT-1:2] == '0);
@@ -382,15 +379,25 @@ module sy_fetch_loop
 
   // CAPTURE POINTER
   // Capture follows execution order. A branch target that replaces a
-  // back-edge is captured in the next slot, like any other packet.
+  // back-edge is captured in the next slot, like any other packet. In an
+  // outer pass that records nothing the pointer still counts the outer
+  // packets, so that an inner loop takes the slots it has in a recorded pass
+  // and replays them, and leaves the slots of the outer packets alone.
   logic [SP_W-1:0] slot_d;
+  logic [     1:0] counted;  // the packet lies in the body of loop n, whose pass records nothing
+
+  always_comb begin
+    for (int n = 0; n < 2; n++) begin
+      counted[n] = unrecorded_pass[n] && within_body(pc_i, loop_q[n].start, loop_q[n].last);
+    end
+  end
 
   always_comb begin
     slot_d = slot_q;
     if (emit_i) begin
       if (in_region) begin
         slot_d = (back && !branch_lands_i) ? back_slot : slot_free ? cur_slot + SP_W'(1) : cur_slot;
-      end else if (tail_q && buffered_i) begin
+      end else if ((tail_q && buffered_i) || (|counted && slot_free)) begin
         slot_d = slot_q + SP_W'(1);
       end
     end
@@ -427,7 +434,6 @@ module sy_fetch_loop
     place.restart   = restart_q;
     place.restart_n = restart_n_q;
     place.rest      = rest_q;
-    place.rest_n    = rest_n_q;
     for (int n = 0; n < 2; n++) begin
       place.started[n]    = loop_q[n].started;
       place.start_slot[n] = loop_q[n].slot;
@@ -611,62 +617,62 @@ module sy_fetch_loop
 
   assign free_inner = ((in_body | start_hit) & held_unrecorded) |
                       ({2{restart_q && inner_kept}} & {!restart_n_q, restart_n_q});
-  assign inner_full   = in_region && !slot_free && |free_inner;
-  assign unrecorded   = restart_q && !inner_kept;
-  assign past_move    = in_region && !slot_free && start_flight;
-  assign no_record    = unrecorded || past_move || inner_full;
-  assign restart_o    = no_record;
-  assign steer_o      = steer;
+  assign inner_full = in_region && !slot_free && |free_inner;
+  assign unrecorded = restart_q && !inner_kept;
+  assign past_move = in_region && !slot_free && start_flight;
+  assign no_record = unrecorded || past_move || inner_full;
+  assign restart_o = no_record;
+  assign steer_o = steer;
   assign steer_line_o = commit_i.creg_data[LINE_SHIFT+:LINE_AW];
 
   // UNRECORDED REST OF THE BODY
   // A move to LS that keeps the start leaves its pass recorded only up to the
   // first packet that ran from the fetch buffer after the commit. The next
   // pass replays that head and then needs the lines of the rest, which this
-  // pass has popped. The moved loop may be the inner or the outer one.
-  // The end packet of the moved loop, a setup of it and a setup outside its
-  // body end the record, but a setup of the inner loop inside it does not.
-  logic rest_n;
-  logic [XLEN-1:0] rest_from_d;
-  logic rest_first;
-  logic rest_done;
+  // pass has popped. Each loop keeps its own record, because an inner loop
+  // can move LS in the rest of an outer pass that moved LS as well.
+  // The end packet of the loop, a setup of it and a setup outside its body
+  // end the record, but a setup of the inner loop inside it does not.
+  logic                 rest_owner;  // loop whose rest this packet belongs to
+  logic [1:0]           rest_first;
+  logic [1:0]           rest_done;
+  logic [1:0][XLEN-1:0] rest_from_d;
 
   always_comb begin
-    if (rest_q) begin
-      rest_n = rest_n_q;
-    end else if (restart_q) begin
-      rest_n = restart_n_q;
+    if (unrecorded) begin
+      rest_owner = restart_n_q;
     end else if (past_move) begin
-      rest_n = start_flight_n;
+      rest_owner = start_flight_n;
     end else begin
-      rest_n = free_inner[1];
+      rest_owner = free_inner[1];
     end
+    for (int n = 0; n < 2; n++) begin
+      rest_first[n] = emit_i && in_region && no_record && !buffered_i && rest_owner == 1'(n) &&
+                      !rest_q[n];
+      rest_from_d[n] = (restart_q && restart_n_q == 1'(n)) ? restart_from_q : loop_q[n].start;
+    end
+    rest_done[0] = emit_i && (end_hit[0] || (setup_i && (!setup_n_i || !in_body[0])));
+    rest_done[1] = emit_i && (take1 || (setup_i && (setup_n_i || !in_body[1])));
   end
-  assign rest_first = emit_i && (restart_q || past_move || inner_full) && in_region &&
-                      !buffered_i && !rest_q;
-  assign rest_from_d = restart_q ? restart_from_q : loop_q[rest_n].start;
-  assign rest_done  = emit_i && ((rest_n ? take1 : end_hit[0]) ||
-                                 (setup_i && (setup_n_i == rest_n || !in_body[rest_n])));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rest_q      <= 1'b0;
-      rest_n_q    <= 1'b0;
+      rest_q      <= '0;
       rest_from_q <= '0;
       rest_line_q <= '0;
     end else begin
-      if (flush_i) begin
-        rest_q   <= flush_keep_i && kept.rest;
-        rest_n_q <= kept.rest_n;
-      end else if (rest_done) begin
-        rest_q <= 1'b0;
-      end else if (rest_first) begin
-        rest_q   <= 1'b1;
-        rest_n_q <= rest_n;
-      end
-      if (rest_first) begin
-        rest_from_q <= rest_from_d;
-        rest_line_q <= pc_i[LINE_SHIFT+:LINE_AW];
+      for (int n = 0; n < 2; n++) begin
+        if (flush_i) begin
+          rest_q[n] <= flush_keep_i && kept.rest[n];
+        end else if (rest_done[n]) begin
+          rest_q[n] <= 1'b0;
+        end else if (rest_first[n]) begin
+          rest_q[n] <= 1'b1;
+        end
+        if (rest_first[n]) begin
+          rest_from_q[n] <= rest_from_d[n];
+          rest_line_q[n] <= pc_i[LINE_SHIFT+:LINE_AW];
+        end
       end
     end
   end
@@ -675,68 +681,77 @@ module sy_fetch_loop
   // A rest that starts in the line of the end packet needs none, because PA
   // pops no line up to that packet and the line waits at the head of the
   // fetch buffer.
-  logic rest_back;
+  logic [1:0] rest_kept;  // the record of loop n still fits its loop
+  logic       back_loop;
+  logic       rest_back;
 
-  assign rest_back = rest_q && emit_i && (rest_n_q ? back1 : back0) &&
-                     loop_q[rest_n_q].start == rest_from_q && !setup_i && !branch_open_i &&
-                     rest_line_q != loop_q[rest_n_q].last[LINE_SHIFT+:LINE_AW];
+  always_comb begin
+    for (int n = 0; n < 2; n++) begin
+      rest_kept[n] = rest_q[n] && loop_q[n].start == rest_from_q[n] &&
+                     rest_line_q[n] != loop_q[n].last[LINE_SHIFT+:LINE_AW];
+    end
+  end
+  assign back_loop = !back0;
+  assign rest_back = emit_i && back && !setup_i && !branch_open_i && rest_kept[back_loop];
+
   // The back-edge of a pass that records nothing needs the start line, which
   // F0 missed when the pass stopped recording after it had passed the end
   // lines. F0 takes either steer only when it has not followed that back-edge.
   logic rest_pass;
-  logic back_loop;
   logic unrecorded_back;
 
-  assign rest_pass = rest_back && !(suspend_q && suspend_n_q == rest_n_q);
-  assign back_loop = !back0;
+  assign rest_pass = rest_back && !(suspend_q && suspend_n_q == back_loop);
   assign unrecorded_back = emit_i && back && !setup_i && !branch_open_i &&
-                        follow_ok_o[back_loop] && !loop_q[back_loop].started &&
-                        !start_hit[back_loop];
+                           follow_ok_o[back_loop] && !loop_q[back_loop].started &&
+                           !start_hit[back_loop];
   assign rest_steer_o = rest_pass || unrecorded_back;
-  assign rest_line_o = rest_pass ? rest_line_q : loop_q[back_loop].start[LINE_SHIFT+:LINE_AW];
+  assign rest_line_o = rest_pass ? rest_line_q[back_loop] :
+                                   loop_q[back_loop].start[LINE_SHIFT+:LINE_AW];
   assign rest_drop_o = emit_i && setup_i;
-  assign rest_loop_o = rest_pass ? rest_n_q : back_loop;
+  assign rest_loop_o = back_loop;
 
   // FOLLOWING THE REST
   // A loop that moves LS in every pass replays the same head each time, so
   // from the first packet of its rest on, F0 follows its back-edges to the
   // rest line ahead of PA, as for a pass that runs from the fetch buffer. The
   // steer above then serves only a back-edge that F0 has not followed. A pass
-  // that ends with no unrecorded rest, a setup of that loop, a return, a
-  // flush and a moved boundary end the hint. An inner setup leaves the hint
-  // of the outer loop, whose passes it does not change, but a move to LS of
-  // the other loop ends it: the passes of that loop then read their rest from
-  // the fetch buffer, whose lookup would find the copies fetched for the next
-  // outer pass first.
-  logic hint_first;
-  logic hint_end;
+  // that ends with no unrecorded rest, a setup of that loop, a taken branch
+  // out of its body, a return, a flush and a moved boundary end the hint. An
+  // inner setup leaves the hint of the outer loop, whose passes it does not
+  // change, but a move to LS of the other loop ends it: the passes of that
+  // loop then read their rest from the fetch buffer, whose lookup would find
+  // the copies fetched for the next outer pass first.
+  logic [1:0] hint_first;
+  logic [1:0] hint_end;
 
-  assign hint_first = rest_first && loop_q[rest_n].start == rest_from_d &&
-                      pc_i[LINE_SHIFT+:LINE_AW] != loop_q[rest_n].last[LINE_SHIFT+:LINE_AW];
-  assign hint_end = flush_i || ret || (emit_i && setup_i && setup_n_i == rest_hint_n_q) ||
-                    end_moved || (start_moved && commit_i.creg_data != moved_from) ||
-                    (start_moved && moved_loop != rest_hint_n_q) ||
-                    (emit_i && (rest_hint_n_q ? back1 : back0)) || !live[rest_hint_n_q];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rest_hint_q   <= 1'b0;
-      rest_hint_n_q <= 1'b0;
-    end else if (flush_i || ret) begin
-      rest_hint_q <= 1'b0;
-    end else if (rest_back) begin
-      rest_hint_q   <= 1'b1;
-      rest_hint_n_q <= rest_n_q;
-    end else if (hint_first) begin
-      rest_hint_q   <= 1'b1;
-      rest_hint_n_q <= rest_n;
-    end else if (hint_end) begin
-      rest_hint_q <= 1'b0;
+  always_comb begin
+    for (int n = 0; n < 2; n++) begin
+      hint_first[n] = rest_first[n] && loop_q[n].start == rest_from_d[n] &&
+                      pc_i[LINE_SHIFT+:LINE_AW] != loop_q[n].last[LINE_SHIFT+:LINE_AW];
+      hint_end[n] = (emit_i && setup_i && setup_n_i == 1'(n)) ||
+                    (commit_i.valid && commit_i.br_taken && !lands_in[n]) || end_moved ||
+                    (start_moved && (commit_i.creg_data != moved_from || moved_loop != 1'(n))) ||
+                    (emit_i && (n == 1 ? back1 : back0)) || !live[n];
     end
   end
 
-  assign rest_hint = {rest_hint_q && rest_hint_n_q, rest_hint_q && !rest_hint_n_q};
-  assign follow_again_o = rest_hint;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rest_hint_q <= '0;
+    end else begin
+      for (int n = 0; n < 2; n++) begin
+        if (flush_i || ret) begin
+          rest_hint_q[n] <= 1'b0;
+        end else if ((rest_back && back_loop == 1'(n)) || hint_first[n]) begin
+          rest_hint_q[n] <= 1'b1;
+        end else if (hint_end[n]) begin
+          rest_hint_q[n] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign follow_again_o = rest_hint_q;
 
   // F0 follows at most one back-edge of a loop ahead of PA, so it learns of
   // each back-edge that PA takes.
@@ -780,9 +795,10 @@ module sy_fetch_loop
   `SY_COVER(inner_start_at_pointer, emit_i && |(any_start & held_unrecorded) && !slot_zero)
   `SY_COVER(inner_recorded_after_move, emit_i && restart_q && inner_kept && !buffered_i)
   `SY_COVER(past_last_slot_behind_move, emit_i && past_move)
-  `SY_COVER(rest_followed_ahead, |(rest_hint & follow_ok_o))
+  `SY_COVER(rest_followed_ahead, |(rest_hint_q & follow_ok_o))
   `SY_COVER(unrecorded_back_edge_steers, unrecorded_back)
-  `SY_COVER(inner_rest_steers, rest_pass && !rest_n_q && outer)
+  `SY_COVER(inner_rest_steers, rest_pass && !back_loop && outer)
+  `SY_COVER(both_rests_kept, &rest_q)
 `endif
 
 endmodule

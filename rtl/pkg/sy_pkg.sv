@@ -342,8 +342,7 @@ package sy_pkg;
     logic                        suspend_n;
     logic                        restart;     // a move to LS has committed in the pass
     logic                        restart_n;
-    logic                        rest;        // and a packet of the pass ran unrecorded
-    logic                        rest_n;
+    logic [1:0]                  rest;        // and a packet of the pass of loop n ran unrecorded
   } fetch_place_t;
 
   typedef struct packed {
