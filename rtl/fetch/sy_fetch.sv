@@ -435,12 +435,19 @@ module sy_fetch
   assign follow_now = follow_sel.now;
   assign line_after = follow_sel.after;
 
+  // A follow of one loop drops the record of the other, whose followed
+  // lines the passes in between pop, so that its back-edge is followed or
+  // steered again.
+  logic [1:0] new_follow;
+
+  assign new_follow = (follow_now & {2{fetch_gnt && fetch_to_buffer}}) |
+                      (({1'b0, pend_now} << pend_loop) & {2{fetch_gnt && !target_now}});
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       followed_q <= '0;
     end else begin
-      followed_q <= (followed | (follow_now & {2{fetch_gnt && fetch_to_buffer}}) |
-                     (({1'b0, pend_now} << pend_loop) & {2{fetch_gnt && !target_now}})) & follow_ok;
+      followed_q <= ((followed & ~{new_follow[0], new_follow[1]}) | new_follow) & follow_ok;
     end
   end
 
