@@ -272,25 +272,24 @@ end before the line of the last packet taken from the fetch buffer, F0 fetches
 the lines after it in the same way, because the slots after the new end may
 hold other packets.
 
-After a return into the body of a live loop, and after a move to LS once
-the pass it came in has ended, the outermost live loop neither reads nor
-captures until its next back-edge or a setup. The capture pointer still
-counts the outer packets of such a pass, so an inner loop that starts in it
-takes the slots that it has in a recorded pass and records its own passes
-there. Its back-edges replay from the loop buffer, and the outer head and the
-outer packets keep their slots.
-It captures only while a slot is free and raises no loop overflow before the
-outer back-edge, as the instruction set has it for that pass.
+After a return into the body of a live loop, and after a move to LS once the
+pass it came in has ended, the outermost live loop neither reads nor captures
+until its next back-edge or a setup. The capture pointer still counts the
+outer packets of such a pass, so an inner loop that starts in it takes the
+slots that it has in a recorded pass and records its own passes there. Its
+back-edges replay from the loop buffer, and the outer head and the outer
+packets keep their slots. It captures only while a slot is free and raises no
+loop overflow before the outer back-edge, as the instruction set has it for
+that pass.
 
 A move to LS that keeps the start leaves its pass recorded up to the first
 packet that runs from the fetch buffer after the commit, and the next pass
 replays that head from the loop buffer. The lines after the head have been
 popped by then, so PA keeps the line of that packet (the rest line), one for
 each loop, since an inner loop can move LS in the rest of an outer pass that
-moved LS as well. A pass that records nothing needs its start line in the
-same way. F0 therefore
-follows the back-edges of such passes, inner or outer, to the first line that
-the next pass reads from the fetch buffer:
+moved LS as well. A pass that records nothing needs its start line in the same
+way. F0 therefore follows the back-edges of such passes, inner or outer, to
+the first line that the next pass reads from the fetch buffer:
 
 .. list-table::
    :header-rows: 1
@@ -308,17 +307,19 @@ the next pass reads from the fetch buffer:
 F0 follows once it has requested the end lines of the pass. For a loop with
 the rest hint it then fetches the next pass up to the line after its end
 packet and waits until PA reports the followed back-edge, a cycle after the
-end packet leaves PA. It then follows the next back-edge, or fetches on to
-the exit lines once the count has dropped to 1, so the exit takes no cycle,
-and a pass cut short by a move to LC or lengthened by a move to LE finds its
-next line as well. End lines that both loops share are not held, because F0
-cannot tell whose pass it fetches there. A packet that misses the line at
-which F0 waits is fetched again by PA. The hint is set at the first packet of
-an unrecorded rest and ends at a back-edge without one, a setup of that loop,
-a taken branch out of its body, a return, a flush, a move of a loop boundary
-and a move to LS of the other loop. The last keeps F0 from fetching an outer pass ahead while the
-inner passes read their rest from the fetch buffer, whose lookup would find
-the copies of the next outer pass first.
+end packet leaves PA. It then follows the next back-edge, or fetches on to the
+exit lines once the count has dropped to 1, so the exit takes no cycle, and a
+pass cut short by a move to LC or lengthened by a move to LE finds its next
+line as well. End lines that both loops share are not held, because F0 cannot
+tell whose pass it fetches there. A follow of one loop drops the record that
+F0 followed the other, whose followed lines the passes in between pop, so that
+back-edge is followed or steered again. A packet that misses the line at which
+F0 waits is fetched again by PA. The hint is set at the first packet of an
+unrecorded rest and ends at a back-edge without one, a setup of that loop, a
+taken branch out of its body, a return, a flush, a move of a loop boundary and
+a move to LS of the other loop. The last keeps F0 from fetching an outer pass
+ahead while the inner passes read their rest from the fetch buffer, whose
+lookup would find the copies of the next outer pass first.
 
 F0 cannot follow a back-edge whose pass stopped recording after it had
 requested the end lines, such as the first one after the first move of a run.
@@ -336,6 +337,7 @@ fetch buffer.
 
 ``backedge_timing``, ``loop_ls_move_far``, ``loop_ls_move_every``,
 ``loop_ls_move_inner``, ``loop_ls_move_outer_inner``, ``loop_ls_move_nested``,
+``loop_ls_move_both``, ``loop_ls_move_inner_overflow``, ``loop_ls_move_slot31``,
 ``loop_move_sweep``, ``loop_le_move_branch``, ``loop_return_*``,
 ``loop_overflow_*`` and the ITCM-write tests
 (``itcm_redirect_resident``, ``loop_break_overlay``, ``loop_exit_dma_redirect``,
