@@ -263,9 +263,9 @@ A move to LS is read in EX1, so F0 fetches the new start a cycle after the
 commit, below the side-buffer read of interrupt entry. With the move 4
 packets before the end packet the start reaches EX1 right after it. The
 rest of the pass runs from the loop buffer against the old start, without
-capture, and the next pass is recorded from the slot of the new start. An
-inner loop that runs in that rest still records its own passes, from the
-capture pointer.
+capture, and the next pass is recorded from the slot of the new start. A
+setup of the inner loop in that rest does not end it, and the inner loop
+still records its own passes there, from the capture pointer.
 
 A move to an earlier LE keeps the loop buffer. When the pass reaches the new
 end before the line of the last packet taken from the fetch buffer, F0 fetches

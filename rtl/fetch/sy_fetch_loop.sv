@@ -578,7 +578,8 @@ module sy_fetch_loop
   end
 
   assign restart_end = restart_q && emit_i &&
-                       (end_hit[restart_n_q] || !in_body[restart_n_q] || setup_i);
+                       (end_hit[restart_n_q] || !in_body[restart_n_q] ||
+                        (setup_i && setup_n_i == restart_n_q));
 
   // A halt does not end the pass, so its flush and the one that leaves it
   // restore the restart of the oldest discarded packet. A move that commits
