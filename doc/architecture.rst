@@ -310,34 +310,42 @@ packet and waits until PA reports the followed back-edge, a cycle after the
 end packet leaves PA. It then follows the next back-edge, or fetches on to the
 exit lines once the count has dropped to 1, so the exit takes no cycle, and a
 pass cut short by a move to LC or lengthened by a move to LE finds its next
-line as well. End lines that both loops share are not held, because F0 cannot
-tell whose pass it fetches there. A follow of one loop drops the record that
-F0 followed the other, whose followed lines the passes in between pop, so that
-back-edge is followed or steered again. A packet that misses the line at which
-F0 waits is fetched again by PA. The hint is set at the first packet of an
-unrecorded rest and ends at a back-edge without one, a setup of that loop, a
-taken branch out of its body, a return, a flush, a move of a loop boundary and
-a move to LS of the other loop. The last keeps F0 from fetching an outer pass
-ahead while the inner passes read their rest from the fetch buffer, whose
-lookup would find the copies of the next outer pass first.
+line as well. End lines that both loops share are held only for the inner
+loop, whose back-edges come first. F0 cannot tell whether it fetches a pass of
+the outer loop there, so it does not wait for the outer one. A follow of one
+loop drops the record that F0 followed the other, whose followed lines the
+passes in between pop, so that back-edge is followed or steered again. A
+packet that misses the line at which F0 waits is fetched again by PA. The hint
+is set at the first packet of an unrecorded rest and ends at a back-edge
+without one, a setup of that loop, a taken branch out of its body, a return, a
+flush, a move of a loop boundary and a move to LS of the other loop. The last
+keeps F0 from fetching an outer pass ahead while the inner passes read their
+rest from the fetch buffer, whose lookup would find the copies of the next
+outer pass first.
 
-F0 cannot follow a back-edge whose pass stopped recording after it had
-requested the end lines, such as the first one after the first move of a run.
-PA then steers F0 to the rest line or the start line at that back-edge. F0
-takes the steer in the next cycle, below a moved boundary, and empties the
-fetch buffer, because the packets of the head come from the loop buffer and
-the lines it holds are the end and exit lines of the pass before. Taken
-later, the steer keeps lines as for a moved boundary. A packet in the
+A pass can stop recording after F0 has requested its end lines, as the first
+pass after the first move of a run does. F0 then goes back for the rest line
+in the cycle after PA reports the first rest packet, which runs at least 4
+packets before the end packet. It keeps the fetch-buffer lines up to the last
+line that a follow would have requested, drops the lines after it, and counts
+the steer as the follow of the next back-edge. That line must lie within the
+first six lines of the buffer, and no other steer, refetch or taken branch may
+be pending. Otherwise PA steers F0 to the rest line or the start line at the
+back-edge. F0 takes that steer in the next cycle, below a moved boundary, and
+empties the fetch buffer, because the packets of the head come from the loop
+buffer and the lines it holds are the end and exit lines of the pass before.
+Taken later, the steer keeps lines as for a moved boundary. A packet in the
 steered lines waits for them rather than fetching again. A taken branch or a
 setup drops the steer. The lines arrive in time when the head is at least 2
-packets longer than the ITCM wait of the fetch. A rest that starts in the
-line of the end packet needs neither the steer nor the hint, because PA pops
-no line before the one it reads, so that line is still at the head of the
-fetch buffer.
+packets longer than the ITCM wait of the fetch. A rest that starts in the line
+of the end packet needs neither the steer nor the hint, because PA pops no
+line before the one it reads, so that line is still at the head of the fetch
+buffer.
 
 ``backedge_timing``, ``loop_ls_move_far``, ``loop_ls_move_every``,
 ``loop_ls_move_inner``, ``loop_ls_move_outer_inner``, ``loop_ls_move_nested``,
 ``loop_ls_move_both``, ``loop_ls_move_inner_overflow``, ``loop_ls_move_slot31``,
+``loop_ls_move_first_dma``, ``loop_ls_move_early_rest``,
 ``loop_move_sweep``, ``loop_le_move_branch``, ``loop_return_*``,
 ``loop_overflow_*`` and the ITCM-write tests
 (``itcm_redirect_resident``, ``loop_break_overlay``, ``loop_exit_dma_redirect``,

@@ -95,6 +95,8 @@ module sy_fetch
   logic                             rest_loop;
   logic [         1:0]              rearm;
   logic [         1:0]              follow_again;
+  logic [         1:0]              rest_new;
+  logic [         1:0]              inner;
   logic                             follow_hold;  // F0 waits at the end lines of the next pass
   logic                             rest_wait;
   logic [ LINE_AW-1:0]              rest_wait_line;
@@ -135,6 +137,8 @@ module sy_fetch
       .rest_loop_o    (rest_loop),
       .rearm_o        (rearm),
       .follow_again_o (follow_again),
+      .rest_new_o     (rest_new),
+      .inner_o        (inner),
       .rest_wait_i    (rest_wait),
       .fetch_hold_i   (follow_hold),
       .wait_line_i    (rest_wait_line),
@@ -186,6 +190,16 @@ module sy_fetch
   logic               branch_taken;
   logic               rest_followed;  // F0 has followed the back-edge that steers to the rest
   logic [        1:0] pend_go;  // PA has taken the followed back-edge, so F0 follows the next
+  logic               early_ok;  // F0 goes back for the rest line before the back-edge
+  logic               early_loop;
+  logic [  FB_AW-1:0] early_entry;
+  logic               keep_end_q;  // the steer keeps the lines up to the end line of its loop
+  logic [  FB_AW-1:0] keep_entry_q;
+  logic               keep_loop_q;
+  logic               keep_steer;
+  logic               keep_now;
+  logic [  FB_AW-1:0] keep_ahead;
+  logic [        1:0] follow_seen;
   logic               pend_now;
   logic               pend_loop;
 
@@ -271,10 +285,75 @@ module sy_fetch
       steer_q      <= 1'b1;
       steer_rest_q <= 1'b1;
       steer_line_q <= rest_line;
-    end else if ((steer_now && !target_now) || (steer_rest_q && (branch_taken || rest_drop))) begin
+    end else if (early_ok) begin
+      steer_q      <= 1'b1;
+      steer_rest_q <= 1'b1;
+      steer_line_q <= follow_start[early_loop];
+    end else if ((steer_now && !target_now) || (steer_rest_q && (branch_taken || rest_drop)) ||
+               keep_end_q) begin
       steer_q <= 1'b0;
     end
   end
+
+  // EARLY STEER TO THE REST
+  // When the first rest packet of a pass runs after F0 has requested the end
+  // lines, F0 keeps the lines up to the one after the end line, which the
+  // pass may still read, drops those past it and fetches the rest line at
+  // once. That counts as the follow of the next back-edge. The kept lines
+  // must leave room for the pair. The count is taken from the entry found a
+  // cycle before, so a steer that is not taken then is tried again.
+  logic [1:0] early_want_q;  // loop n still waits to be steered to its rest
+  logic [1:0] early_want;
+
+  assign early_want = early_want_q | rest_new;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      early_want_q <= '0;
+    end else if (redirect_i.valid || resteer || steer || branch_taken || rest_drop) begin
+      early_want_q <= '0;
+    end else begin
+      early_want_q <= early_want & follow_plain_ok & ~follow_seen & ~rearm &
+                      ~({1'b0, keep_now} << keep_loop_q);
+    end
+  end
+
+  always_comb begin
+    logic              found;
+    logic [FB_AW-1:0]  entry;
+    early_loop  = !early_want[0];
+    found       = 1'b0;
+    early_entry = '0;
+    for (int k = int'(FB_LINES) - 3; k >= 0; k--) begin
+      entry = fb_head_q + FB_AW'(k);
+      if ((FB_AW + 1)'(k) < fb_count_q &&
+          fb_tag_q[entry] == follow_last[early_loop] + LINE_AW'(1)) begin
+        found       = 1'b1;
+        early_entry = entry;
+      end
+    end
+    early_ok = |early_want && found && follow_plain_ok[early_loop] &&
+               !follow_seen[early_loop] && !steer_q && !keep_end_q && !steer && !rest_steer &&
+               !redirect_i.valid && !resteer && !branch_taken;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      keep_end_q   <= 1'b0;
+      keep_entry_q <= '0;
+      keep_loop_q  <= 1'b0;
+    end else begin
+      keep_end_q <= early_ok;
+      if (early_ok) begin
+        keep_entry_q <= early_entry;
+        keep_loop_q  <= early_loop;
+      end
+    end
+  end
+
+  // The target comes late, so the follow select sees the steer without it.
+  assign keep_steer = steer_now && keep_end_q;
+  assign keep_now   = keep_steer && !target_now;
 
   assign rest_now        = steer_now && steer_rest_q && rest_fresh_q && !target_now;
   assign rest_wait       = steer_q && steer_rest_q;
@@ -376,19 +455,19 @@ module sy_fetch
   assign pend_go = pend_base & (rearm | release_q) & follow_plain_ok;
   assign pend_loop = !pend_go[0];
   assign follow_hold = |(pend_base & follow_plain_ok);
-  assign early_done = early_followed | ({1'b0, pend_now} << pend_loop);
+  assign early_done = early_followed | ({1'b0, pend_now} << pend_loop) |
+                      ({1'b0, keep_steer} << keep_loop_q);
 
   // The report of the back-edge before does not clear this view, because in
   // a one-packet body it arrives in the cycle of the next back-edge.
-  logic [1:0] follow_seen;
-
   assign follow_seen   = (redirect_i.valid || resteer || steer_now) ? 2'b00 : followed_q | pend_q;
   assign rest_followed = follow_seen[rest_loop];
 
   // F0 waits only once it has requested the line after the end packet too,
   // which a pass that falls through early or a later end would need. End
-  // lines that both loops share are left to the follow of one pass at a
-  // time, because F0 cannot tell which loop's pass it is fetching there.
+  // lines that both loops share are held only for the inner loop, whose
+  // back-edges come first. For the outer loop F0 cannot tell whose pass it
+  // is fetching there, so those lines are left to the follow of one pass.
   logic [1:0] end_match;
 
   always_comb begin
@@ -396,7 +475,7 @@ module sy_fetch
       end_match[n] = follow_plain_ok[n] &&
                      (early_line == follow_last[n] || early_line == follow_last[n] + LINE_AW'(1));
     end
-    second_now = end_match & early_done & follow_again & ~{end_match[0], end_match[1]};
+    second_now = end_match & early_done & follow_again & (~{end_match[0], end_match[1]} | inner);
   end
 
   assign pend_taken = {2{fetch_gnt && fetch_to_buffer && !target_now}} &
@@ -441,7 +520,8 @@ module sy_fetch
   logic [1:0] new_follow;
 
   assign new_follow = (follow_now & {2{fetch_gnt && fetch_to_buffer}}) |
-                      (({1'b0, pend_now} << pend_loop) & {2{fetch_gnt && !target_now}});
+                      (({1'b0, pend_now} << pend_loop) & {2{fetch_gnt && !target_now}}) |
+                      ({1'b0, keep_now} << keep_loop_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -476,6 +556,7 @@ module sy_fetch
   logic [FB_LINES-1:0] f1_write;
 
   assign head_d = fb_head_q + pop[FB_AW-1:0];
+  assign keep_ahead = keep_entry_q - head_d;
   assign count_left = fb_count_q - pop;
 
   // In the cycle after the back-edge the packets still to leave PA come from
@@ -485,6 +566,8 @@ module sy_fetch
   always_comb begin
     if (flush || rest_now) begin
       count_base = '0;
+    end else if (keep_now) begin
+      count_base = {1'b0, keep_ahead} + (FB_AW + 1)'(1);
     end else if (truncate && count_left > (FB_AW + 1)'(KEEP_LINES)) begin
       count_base = (FB_AW + 1)'(KEEP_LINES);
     end else begin
@@ -759,7 +842,7 @@ module sy_fetch
   `SY_COVER(dead_copy_refilled, fetch_gnt && refill_take)
   `SY_COVER(moved_boundary_fetched, fetch_gnt && steer_now && !target_now)
   `SY_COVER(rest_of_body_fetched, fetch_gnt && steer_now && steer_rest_q && !target_now)
-  `SY_ASSERT_KNOWN(follow_known, {followed_q, pend_q, release_q})
+  `SY_ASSERT_KNOWN(follow_known, {followed_q, pend_q, release_q, early_want_q, keep_end_q})
   `SY_ASSERT(released_while_pending, (release_q & ~pend_q) == 2'b00)
   `SY_COVER(back_edge_followed_again, fetch_gnt && pend_now && !target_now)
   `SY_COVER(fetch_waits_for_back_edge, follow_hold && run_q && seq_room && !early_req)

@@ -62,6 +62,8 @@ module sy_fetch_loop
     output logic rest_loop_o,  // loop whose back-edge gives that steer
     output logic [1:0] rearm_o,  // loop n took a back-edge in the last cycle
     output logic [1:0] follow_again_o,  // F0 follows every back-edge of loop n, not only the next
+    output logic [1:0] rest_new_o,  // loop n ran the first packet of its rest in the last cycle
+    output logic [1:0] inner_o,  // loop n runs inside the body of the other
     // pipeline
     // The branch fields of the commit bundle are used by packet assembly.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -753,6 +755,22 @@ module sy_fetch_loop
   end
 
   assign follow_again_o = rest_hint_q;
+  assign inner_o = {live[0] && live[1] && !outer, live[0] && outer};
+
+  // F0 may have requested the end lines before the first rest packet ran, so
+  // it hears of that packet and can go back for the rest line long before
+  // the back-edge.
+  logic [1:0] rest_new_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rest_new_q <= '0;
+    end else begin
+      rest_new_q <= (flush_i || ret) ? 2'b00 : hint_first & ~hint_end;
+    end
+  end
+
+  assign rest_new_o = rest_new_q;
 
   // F0 follows at most one back-edge of a loop ahead of PA, so it learns of
   // each back-edge that PA takes.
@@ -775,7 +793,7 @@ module sy_fetch_loop
   assign known = {loop_q[1].known, loop_q[0].known};
 
   `SY_ASSERT_KNOWN(state_known, {slot_q, stream_line_q, tail_q, restart_q, rest_q, rest_hint_q,
-                                 rearm_q})
+                                 rearm_q, rest_new_q})
   `SY_ASSERT(pointer_in_range, slot_q <= SP_W'(LOOP_SLOTS))
   `SY_ASSERT(slot_from_two, cur_slot == (slot_zero ? SP_W'(0) : slot_q))
   `SY_ASSERT_NEVER(decision_while_held, emit_i && stall_o)
