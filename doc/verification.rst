@@ -195,7 +195,7 @@ pads). ``loop_ls_move_outer_inner`` moves LS1 in the first packet of a LOOPI
 take 29 or 32 cycles. The last two tests place the LOOP1 setup at every word
 of its fetch line, because the lost cycles depend on it.
 
-Eight more tests place moves to LS where a pass runs from fetch and time
+Nine more tests place moves to LS where a pass runs from fetch and time
 every step from the commit trace, between two packets in address order,
 across a back-edge and out of the loop, at zero cycles. Most also stamp
 their passes with CYCLO. ``loop_ls_move_inner_overflow`` moves LS1 in p25 of
@@ -215,6 +215,11 @@ cycle. ``loop_ls_move_alternate`` moves LS1 in o2 of every other pass of a
 body while FIXED DMA bursts hold the ITCM bank of the first packet after the
 head, and takes an irq three times in each run, so the first back-edge after
 the first move and after each return is timed under the wait.
+``loop_ls_move_early_rest`` holds the same bank under a 12-packet body that
+moves LS0 in every pass, once 7 packets before a two-op end packet that
+reaches into the next line and once in p0 with a move of LE0 in p7 to 4
+packets past the old end, so the pass still reads the line after the old end
+line after F0 has gone back for the rest line.
 ``loop_ls_move_slot31`` moves LS0 in the 31st or 32nd packet of a 40-packet
 body, unguarded or guarded, and every pass must take 40 cycles. When the
 guard fails in one pass, the model decides that its 33rd packet raises loop
