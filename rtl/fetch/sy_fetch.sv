@@ -96,6 +96,7 @@ module sy_fetch
   logic [         1:0]              rearm;
   logic [         1:0]              follow_again;
   logic [         1:0]              rest_new;
+  logic [         1:0]              follow_keep;
   logic [         1:0]              inner;
   logic                             follow_hold;  // F0 waits at the end lines of the next pass
   logic                             rest_wait;
@@ -138,6 +139,7 @@ module sy_fetch
       .rearm_o        (rearm),
       .follow_again_o (follow_again),
       .rest_new_o     (rest_new),
+      .follow_keep_o  (follow_keep),
       .inner_o        (inner),
       .rest_wait_i    (rest_wait),
       .fetch_hold_i   (follow_hold),
@@ -527,7 +529,8 @@ module sy_fetch
     if (!rst_ni) begin
       followed_q <= '0;
     end else begin
-      followed_q <= ((followed & ~{new_follow[0], new_follow[1]}) | new_follow) & follow_ok;
+      followed_q <= ((followed & ~{new_follow[0], new_follow[1]}) | new_follow) &
+                    (follow_ok | follow_keep);
     end
   end
 

@@ -63,6 +63,7 @@ module sy_fetch_loop
     output logic [1:0] rearm_o,  // loop n took a back-edge in the last cycle
     output logic [1:0] follow_again_o,  // F0 follows every back-edge of loop n, not only the next
     output logic [1:0] rest_new_o,  // loop n ran the first packet of its rest in the last cycle
+    output logic [1:0] follow_keep_o,  // F0 keeps its follow of loop n, whose hint a move ended
     output logic [1:0] inner_o,  // loop n runs inside the body of the other
     // pipeline
     // The branch fields of the commit bundle are used by packet assembly.
@@ -726,11 +727,13 @@ module sy_fetch_loop
   // the copies fetched for the next outer pass first.
   logic [1:0] hint_first;
   logic [1:0] hint_end;
+  logic [1:0] hint_move;  // the other loop moves LS to its own start
 
   always_comb begin
     for (int n = 0; n < 2; n++) begin
       hint_first[n] = rest_first[n] && loop_q[n].start == rest_from_d[n] &&
                       pc_i[LINE_SHIFT+:LINE_AW] != loop_q[n].last[LINE_SHIFT+:LINE_AW];
+      hint_move[n] = start_moved && moved_loop != 1'(n) && commit_i.creg_data == moved_from;
       hint_end[n] = (emit_i && setup_i && setup_n_i == 1'(n)) ||
                     (commit_i.valid && commit_i.br_taken && !lands_in[n]) || end_moved ||
                     (start_moved && (commit_i.creg_data != moved_from || moved_loop != 1'(n))) ||
@@ -772,6 +775,30 @@ module sy_fetch_loop
 
   assign rest_new_o = rest_new_q;
 
+  // A move to LS of the other loop that keeps its start leaves the lines
+  // that F0 has already fetched for the next pass of loop n valid, so F0
+  // keeps the record of that follow up to the end packet of the pass. Every
+  // other end of the hint in the same cycle wins over the set.
+  logic [1:0] follow_keep_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      follow_keep_q <= '0;
+    end else begin
+      for (int n = 0; n < 2; n++) begin
+        if (flush_i || ret || (emit_i && ((n == 1 ? take1 : end_hit[0]) || setup_i)) || !live[n] ||
+            (commit_i.valid && commit_i.br_taken && !lands_in[n]) || end_moved ||
+            (start_moved && moved_loop == 1'(n))) begin
+          follow_keep_q[n] <= 1'b0;
+        end else if (rest_hint_q[n] && hint_move[n]) begin
+          follow_keep_q[n] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign follow_keep_o = follow_keep_q;
+
   // F0 follows at most one back-edge of a loop ahead of PA, so it learns of
   // each back-edge that PA takes.
   logic [1:0] rearm_q;
@@ -793,7 +820,7 @@ module sy_fetch_loop
   assign known = {loop_q[1].known, loop_q[0].known};
 
   `SY_ASSERT_KNOWN(state_known, {slot_q, stream_line_q, tail_q, restart_q, rest_q, rest_hint_q,
-                                 rearm_q, rest_new_q})
+                                 rearm_q, rest_new_q, follow_keep_q})
   `SY_ASSERT(pointer_in_range, slot_q <= SP_W'(LOOP_SLOTS))
   `SY_ASSERT(slot_from_two, cur_slot == (slot_zero ? SP_W'(0) : slot_q))
   `SY_ASSERT_NEVER(decision_while_held, emit_i && stall_o)
@@ -818,6 +845,8 @@ module sy_fetch_loop
   `SY_COVER(unrecorded_back_edge_steers, unrecorded_back)
   `SY_COVER(inner_rest_steers, rest_pass && !back_loop && outer)
   `SY_COVER(both_rests_kept, &rest_q)
+  `SY_COVER(follow_kept_to_back_edge, emit_i && back && follow_keep_q[back_loop])
+  `SY_ASSERT(keep_ends_at_flush, (flush_i || ret) |=> follow_keep_q == 2'b00)
 `endif
 
 endmodule

@@ -44,6 +44,7 @@ module sy_fetch_pa
     output logic [1:0] rearm_o,  // loop n took a back-edge in the last cycle
     output logic [1:0] follow_again_o,
     output logic [1:0] rest_new_o,  // loop n ran the first packet of its rest in the last cycle
+    output logic [1:0] follow_keep_o,  // F0 keeps its follow of loop n, whose hint a move ended
     output logic [1:0] inner_o,  // loop n runs inside the body of the other
     input logic rest_wait_i,  // F0 has yet to take a steer to the rest of a body
     input logic fetch_hold_i,  // F0 waits at the end lines of a pass for a back-edge
@@ -358,6 +359,7 @@ module sy_fetch_pa
       .rearm_o        (rearm_o),
       .follow_again_o (follow_again_o),
       .rest_new_o     (rest_new_o),
+      .follow_keep_o  (follow_keep_o),
       .inner_o        (inner_o),
       .commit_i       (commit_i),
       .loop_state_i   (loop_state_i),
