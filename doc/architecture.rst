@@ -321,7 +321,11 @@ without one, a setup of that loop, a taken branch out of its body, a return, a
 flush, a move of a loop boundary and a move to LS of the other loop. The last
 keeps F0 from fetching an outer pass ahead while the inner passes read their
 rest from the fetch buffer, whose lookup would find the copies of the next
-outer pass first.
+outer pass first. When that move keeps the start of the other loop, F0 keeps
+the record of a follow that it has already made up to the end packet of the
+pass, since the copies it fetched are still valid and a steer at the
+back-edge would drop them. It makes no new follow and does not wait at the
+end lines in that time.
 
 A pass can stop recording after F0 has requested its end lines, as the first
 pass after the first move of a run does. F0 then goes back for the rest line
