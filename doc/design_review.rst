@@ -360,9 +360,94 @@ now run against that rule.
      - Proposed change: a linear body reached across the top (LOOPI at 0x7ff0 with its body from 0x0000, a return to 0x7ff8) is not fresh, so F0 follows a back-edge whose start the pass records.
      - low
      - Not changed, because the follow costs only fetch bandwidth and no lost cycle was shown, and the rule for linear bodies stays as before.
-     - none
+     - ``loop_return_top`` (return to 0x08 below the top before a body at address 0)
    * - 69
      - The review of this change also worked 21 cases without a fault, among them the three placements of a 12-packet body near the top, a 33-packet body across the top, nested pairs with either or both bodies across the top, returns and B targets on both sides of the top, moves to LE that wrap or unwrap a held body, LE equal to LS at the top and at 0, a body of ``ITCM_BYTES``/4 packets, provisional setups over a wrapped body and a packet that spans the top.
      - none
      - No fault found.
      - ``loop_body_top``, ``loop_overflow_top``, ``loop_ls_move_top``, ``loop_itcm_top``
+   * - 70
+     - Proposed change, F0 follows every back-edge of a pass that runs from fetch: an inner loop in the unrecorded part of an outer pass was to be recorded at the capture pointer and counted, so a 46-packet outer body that moves LS1 in its 26th packet and sets up an 8-packet inner loop after it raised loop overflow, where the instruction set raises none until the next outer back-edge.
+     - high
+     - Such an inner loop captures only while a slot is free and never raises loop overflow.
+     - ``loop_ls_move_inner_overflow``
+   * - 71
+     - Proposed change: one register held the rest line for both loops, so when both moved LS in every pass the inner moves overwrote the outer line and every outer back-edge refetched, 2 to 5 cycles.
+     - medium
+     - Each loop keeps its own rest record.
+     - ``loop_ls_move_both``
+   * - 72
+     - Proposed change: with both loops ending on one packet or one line, F0 went on to the exit lines at the last inner pass and never followed the outer back-edge, and an inner setup cleared the outer loop's rest hint, so every outer back-edge waited for a steer under a DMA wait.
+     - medium
+     - A rest hint is cleared only by a setup of its own loop, and following one loop drops the follow record of the other. The proposed follow of the outer loop at the inner release broke returns into nested bodies and was not taken.
+     - ``loop_ls_move_both`` (one end packet, one end line, with and without DMA writes)
+   * - 73
+     - Proposed change: F0 waited at the end line of the followed pass without the line after it, so a legal MVC to LC that ends the loop early, or a move to a later LE, refetched at the exit, 1 to 4 cycles.
+     - medium
+     - F0 waits only once it has requested the line after the end packet's line as well.
+     - ``loop_ls_move_lc_exit``
+   * - 74
+     - Proposed change: the wait of F0 for PA's back-edge survived a taken branch out of a live loop, so F0 fetched nothing after the target lines and every later line was refetched.
+     - medium
+     - A branch target, a redirect, a refetch and a steer clear the wait, and a taken branch out of the body ends the rest hint.
+     - ``loop_ls_move_branch_out``
+   * - 75
+     - Proposed change: in the part of a moved pass that replays the old recording, an inner start was to take the standing capture pointer, so a loop that moves LS in every other pass overwrote its own head and lost cycles every two passes.
+     - medium
+     - The inner start takes the slot that the replay has reached, and the capture pointer counts the outer packets of a pass that records nothing.
+     - ``loop_ls_move_alternate``
+   * - 76
+     - Proposed change: the first back-edge after the first move of a run, with the move in the first or second packet, got the steer to the rest a cycle after the back-edge, so with the DMA holding the ITCM bank the pass waited 1 or 2 cycles, and again after every interrupt return.
+     - medium
+     - PA reports the first unrecorded packet of a pass, and when F0 has not followed that loop and holds the line after the end line, F0 keeps its lines up to that line, drops those after it and fetches the rest line as the follow of the next back-edge (rows 81 to 84). A move to a later LE in the same pass still ends that record (known issue).
+     - ``loop_ls_move_first_dma``, ``loop_move_sweep``
+   * - 77
+     - Proposed change: a packet past slot 31 still waited for a guarded move to LS in flight, so a 40-packet pass with the guarded move in its 31st or 32nd packet took 41 or 42 cycles.
+     - low
+     - Not changed: letting the packet go with an overflow flag that EX1 resolves would be sound, but it needs the distance to the move in the packet, a history of committed guarded moves in ``sy_ctrl`` and a path from the EX1 commit into the EX1 packet register, so the wait is kept (known issue).
+     - ``loop_ls_move_slot31``
+   * - 78
+     - The plan's figures for the nested case with the move in the outer first packet named the wrong first unrecorded packet and the wrong steered line.
+     - low
+     - None in the design. The first unrecorded packet is the third after the move, and its line is the rest line.
+     - ``loop_ls_move_outer_inner``
+   * - 79
+     - Proposed change: after a halt inside the unrecorded rest, the rest line could point to a later line for one back-edge.
+     - low
+     - No change: the rest record is part of the capture position that a halt keeps.
+     - ``loop_ls_move_halt_rest``
+   * - 80
+     - The review of this change also worked about twenty cases without a fault, among them both nested cases with their expected cycle counts, a single loop moving LS in every pass, bodies of 1 to 4 packets, the last pass and its exit, counts reloaded by an inner setup, interrupts, exceptions, halts and steps in a followed pass, taken branches in the body and around the end packet, DMA waits at a follow, moves to another start, the slot-31 rule with unguarded moves, the ITCM write rule and the fetch-buffer budget of a followed pass.
+     - none
+     - No fault found.
+     - ``loop_ls_move_inner``, ``loop_ls_move_outer_inner``, ``loop_ls_move_every``, ``loop_move_sweep``
+   * - 81
+     - Proposed change, the early steer to the rest line at the first rest packet: it kept lines only up to the end line, so an end packet that spans two lines, or a pass that reads on past the end after a move to a later LE, refetched the line after it.
+     - medium
+     - The early steer waits until the line after the end line is in the fetch buffer and keeps it. A rest that starts in the end line gets no early steer.
+     - ``loop_ls_move_early_rest`` (the later-LE variant still loses 1 or 2 cycles, known issue)
+   * - 82
+     - Proposed change: a one-cycle request for the early steer could be pushed out by the fetch of a moved start under a DMA wait and then fall back to the late steer.
+     - medium
+     - The request is held per loop until it is taken or cancelled. A move that keeps the start fetches no new start.
+     - ``loop_ls_move_first_dma``
+   * - 83
+     - Proposed change: the count of kept lines could reach 8, which a 3-bit count wraps to 0 and which would empty the fetch buffer in mid-pass.
+     - medium
+     - The count is taken modulo 8 before one is added, the copy of the end line nearest the head is used, and at most 6 lines are kept.
+     - ``loop_ls_move_inner_overflow``, ``loop_ls_move_first_dma``
+   * - 84
+     - The review of this change also worked about twenty cases without a fault, among them moves in the first, second and eighth packet with and without a DMA wait on both builds, the first pass after a return, nested pairs with either loop owning the rest, the end line at the head, in the middle or still waiting for its data, taken branches, halts, flushes and vector-line reads at the steer, and a count of 2.
+     - none
+     - No fault found.
+     - ``loop_ls_move_first_dma``, ``loop_ls_move_every``, ``loop_move_sweep``
+   * - 85
+     - Proposed change, F0 keeps its record of a follow when a move to LS of the other loop ends the rest hint: a packet that holds that move together with a taken branch out of the body could set the kept record and clear it in one cycle, and a kept record that survived the branch would suppress the catch-up steer at the next back-edge while the followed lines were gone, 3 to 6 cycles.
+     - medium
+     - Every clear of the kept record wins over its set, and the record of LOOP1 clears only at its own end decision.
+     - ``loop_move_sweep``, ``loop_ls_move_both``, ``loop_ls_move_branch_out``
+   * - 86
+     - The review of this change also worked about fifteen cases without a fault, among them nested pairs in which both loops move LS early or late with and without a DMA wait, the last inner pass and its exit, the last outer pass, moves of LE0, LE1 and LS1, setups, interrupts, halts and steps, and both loops ending on one packet. It confirmed the two causes that stay open: the lookup's choice of a later copy after a move to a later LE, and the start lines of a followed outer pass that the loop buffer replays, which fill the fetch buffer.
+     - none
+     - No fault found. The two open causes are known issues.
+     - ``loop_move_sweep``, ``loop_ls_move_early_rest``
