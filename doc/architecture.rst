@@ -257,7 +257,8 @@ An exit whose lines wait behind a body running from the loop buffer then
 finds them current. Flushes (interrupt and exception entry, halt, resume
 and step) empty the fetch buffer. The loop buffer judges cover from the
 committed LC, LS and LE, because PA decrements ahead of commit, and it
-releases nothing while a setup or loop-register move is in flight.
+releases nothing while a setup or loop-register move is in flight or while
+the rest of a pass runs against the start before a move to LS.
 
 A move to LS is read in EX1, so F0 fetches the new start a cycle after the
 commit, below the side-buffer read of interrupt entry. With the move 4
