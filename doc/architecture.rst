@@ -66,7 +66,7 @@ Pipeline
      - Module
      - Work
    * - F0
-     - ``sy_fetch``
+     - ``sy_fetch`` and ``sy_fetch_follow``
      - next fetch address, request to both ITCM banks (lines L and L+1)
    * - F1
      - ``sy_fetch``

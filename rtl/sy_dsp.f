@@ -14,6 +14,7 @@ fetch/sy_fetch_lookup.sv
 fetch/sy_fetch_predecode.sv
 fetch/sy_fetch_queue.sv
 fetch/sy_fetch_pa.sv
+fetch/sy_fetch_follow.sv
 fetch/sy_fetch.sv
 fetch/sy_loop_buffer.sv
 

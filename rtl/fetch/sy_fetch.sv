@@ -100,7 +100,7 @@ module sy_fetch
   logic [         1:0]              inner;
   logic                             follow_hold;  // F0 waits at the end lines of the next pass
   logic                             rest_wait;
-  logic [ LINE_AW-1:0]              rest_wait_line;
+  logic [ LINE_AW-1:0]              steer_wait_line;
 
   assign dma_line = itcm_dma_req_i.addr[LINE_SHIFT+:LINE_AW];
 
@@ -143,7 +143,7 @@ module sy_fetch
       .inner_o        (inner),
       .rest_wait_i    (rest_wait),
       .fetch_hold_i   (follow_hold),
-      .wait_line_i    (rest_wait_line),
+      .wait_line_i    (steer_wait_line),
       .vec_next_pc_i  (vec_next_pc),
       .vec_branch_i   (vec_branch_q),
       .vec_seq_o      (vec_seq),
@@ -178,11 +178,8 @@ module sy_fetch
   logic [LINE_AW-1:0] fetch_line;
   logic               fetch_to_buffer;
   logic               fetch_gnt;
-  logic               steer_q;  // a moved loop boundary waits for F0
-  logic               steer_rest_q;  // or the rest of a body after a back-edge
-  logic               rest_fresh_q;  // and was raised in the last cycle
+  logic               steer_wait;  // a moved loop boundary or a body rest waits for F0
   logic               rest_now;
-  logic [LINE_AW-1:0] steer_line_q;
   logic               steer_now;
   logic               refill_want;  // a dead copy in the stream can be read again in place
   logic [  FB_AW-1:0] refill_entry;
@@ -190,20 +187,13 @@ module sy_fetch
   logic               refill_now;
   logic               refill_take;
   logic               branch_taken;
-  logic               rest_followed;  // F0 has followed the back-edge that steers to the rest
-  logic [        1:0] pend_go;  // PA has taken the followed back-edge, so F0 follows the next
-  logic               early_ok;  // F0 goes back for the rest line before the back-edge
-  logic               early_loop;
-  logic [  FB_AW-1:0] early_entry;
-  logic               keep_end_q;  // the steer keeps the lines up to the end line of its loop
-  logic [  FB_AW-1:0] keep_entry_q;
-  logic               keep_loop_q;
-  logic               keep_steer;
-  logic               keep_now;
-  logic [  FB_AW-1:0] keep_ahead;
-  logic [        1:0] follow_seen;
+  logic               pend_follow;  // PA has taken the followed back-edge, so F0 follows the next
+  logic [LINE_AW-1:0] pend_line;
   logic               pend_now;
-  logic               pend_loop;
+  logic               keep_now;
+  logic [  FB_AW-1:0] keep_entry;
+  logic [  FB_AW-1:0] keep_ahead;
+  logic [LINE_AW-1:0] line_after;
 
   assign branch_taken = commit_i.valid && commit_i.br_taken;
   assign target_now   = target_fetch && !redirect_i.valid;
@@ -242,18 +232,18 @@ module sy_fetch
       early_req       = 1'b1;
       early_line      = jump_line;
       early_to_buffer = 1'b1;
-    end else if (steer_q && run_q && !redirect_i.valid) begin
+    end else if (steer_wait && run_q && !redirect_i.valid) begin
       early_req       = 1'b1;
-      early_line      = steer_line_q;
+      early_line      = steer_wait_line;
       early_to_buffer = 1'b1;
       steer_now       = 1'b1;
     end else if (refill_want && run_q && !redirect_i.valid) begin
       early_req  = 1'b1;
       early_line = fb_tag_q[refill_entry];
       refill_now = 1'b1;
-    end else if (|pend_go && run_q && !redirect_i.valid && seq_room) begin
+    end else if (pend_follow && run_q && !redirect_i.valid && seq_room) begin
       early_req       = 1'b1;
-      early_line      = follow_start[pend_loop];
+      early_line      = pend_line;
       early_to_buffer = 1'b1;
       pend_now        = 1'b1;
     end else if (run_q && !redirect_i.valid && seq_room && !follow_hold) begin
@@ -262,104 +252,55 @@ module sy_fetch
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rest_fresh_q <= 1'b0;
-    end else begin
-      rest_fresh_q <= rest_steer && !rest_followed && !steer_q && !steer && !redirect_i.valid;
-    end
-  end
 
-  // A steer to the rest of a loop body yields to a committed move. A taken
-  // branch, whose target lines it would flush, and a setup drop it.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      steer_q      <= 1'b0;
-      steer_rest_q <= 1'b0;
-      steer_line_q <= '0;
-    end else if (redirect_i.valid) begin
-      steer_q <= 1'b0;
-    end else if (steer) begin
-      steer_q      <= 1'b1;
-      steer_rest_q <= 1'b0;
-      steer_line_q <= steer_line;
-    end else if (rest_steer && !rest_followed && !steer_q) begin
-      steer_q      <= 1'b1;
-      steer_rest_q <= 1'b1;
-      steer_line_q <= rest_line;
-    end else if (early_ok) begin
-      steer_q      <= 1'b1;
-      steer_rest_q <= 1'b1;
-      steer_line_q <= follow_start[early_loop];
-    end else if ((steer_now && !target_now) || (steer_rest_q && (branch_taken || rest_drop)) ||
-               keep_end_q) begin
-      steer_q <= 1'b0;
-    end
-  end
+  // BACK-EDGE FOLLOWING
+  sy_fetch_follow #(
+      .ISSUE_W   (ISSUE_W),
+      .ITCM_BYTES(ITCM_BYTES),
+      .FB_LINES  (FB_LINES)
+  ) u_follow (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .fb_tag_i       (fb_tag_q),
+      .fb_head_i      (fb_head_q),
+      .fb_count_i     (fb_count_q),
+      .follow_ok_i    (follow_plain_ok),
+      .follow_ret_ok_i(follow_ret_ok),
+      .follow_end_i   (follow_end),
+      .follow_last_i  (follow_last),
+      .follow_start_i (follow_start),
+      .steer_i        (steer),
+      .steer_line_i   (steer_line),
+      .rest_steer_i   (rest_steer),
+      .rest_line_i    (rest_line),
+      .rest_drop_i    (rest_drop),
+      .rest_loop_i    (rest_loop),
+      .rearm_i        (rearm),
+      .follow_again_i (follow_again),
+      .rest_new_i     (rest_new),
+      .follow_keep_i  (follow_keep),
+      .inner_i        (inner),
+      .resteer_i      (resteer),
+      .target_now_i   (target_now),
+      .target_line_i  (target_line),
+      .early_line_i   (early_line),
+      .steer_now_i    (steer_now),
+      .pend_now_i     (pend_now),
+      .fill_i         (fetch_gnt && fetch_to_buffer),
+      .steer_o        (steer_wait),
+      .steer_line_o   (steer_wait_line),
+      .rest_wait_o    (rest_wait),
+      .rest_now_o     (rest_now),
+      .pend_o         (pend_follow),
+      .pend_line_o    (pend_line),
+      .hold_o         (follow_hold),
+      .line_after_o   (line_after),
+      .keep_now_o     (keep_now),
+      .keep_entry_o   (keep_entry),
+      .commit_i       (commit_i),
+      .redirect_i     (redirect_i)
+  );
 
-  // EARLY STEER TO THE REST
-  // When the first rest packet of a pass runs after F0 has requested the end
-  // lines, F0 keeps the lines up to the one after the end line, which the
-  // pass may still read, drops those past it and fetches the rest line at
-  // once. That counts as the follow of the next back-edge. The kept lines
-  // must leave room for the pair. The count is taken from the entry found a
-  // cycle before, so a steer that is not taken then is tried again.
-  logic [1:0] early_want_q;  // loop n still waits to be steered to its rest
-  logic [1:0] early_want;
-
-  assign early_want = early_want_q | rest_new;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      early_want_q <= '0;
-    end else if (redirect_i.valid || resteer || steer || branch_taken || rest_drop) begin
-      early_want_q <= '0;
-    end else begin
-      early_want_q <= early_want & follow_plain_ok & ~follow_seen & ~rearm &
-                      ~({1'b0, keep_now} << keep_loop_q);
-    end
-  end
-
-  always_comb begin
-    logic              found;
-    logic [FB_AW-1:0]  entry;
-    early_loop  = !early_want[0];
-    found       = 1'b0;
-    early_entry = '0;
-    for (int k = int'(FB_LINES) - 3; k >= 0; k--) begin
-      entry = fb_head_q + FB_AW'(k);
-      if ((FB_AW + 1)'(k) < fb_count_q &&
-          fb_tag_q[entry] == follow_last[early_loop] + LINE_AW'(1)) begin
-        found       = 1'b1;
-        early_entry = entry;
-      end
-    end
-    early_ok = |early_want && found && follow_plain_ok[early_loop] &&
-               !follow_seen[early_loop] && !steer_q && !keep_end_q && !steer && !rest_steer &&
-               !redirect_i.valid && !resteer && !branch_taken;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      keep_end_q   <= 1'b0;
-      keep_entry_q <= '0;
-      keep_loop_q  <= 1'b0;
-    end else begin
-      keep_end_q <= early_ok;
-      if (early_ok) begin
-        keep_entry_q <= early_entry;
-        keep_loop_q  <= early_loop;
-      end
-    end
-  end
-
-  // The target comes late, so the follow select sees the steer without it.
-  assign keep_steer = steer_now && keep_end_q;
-  assign keep_now   = keep_steer && !target_now;
-
-  assign rest_now        = steer_now && steer_rest_q && rest_fresh_q && !target_now;
-  assign rest_wait       = steer_q && steer_rest_q;
-  assign rest_wait_line  = steer_line_q;
   assign fetch_req       = target_now || early_req;
   assign fetch_line      = target_now ? target_line : early_line;
   assign fetch_to_buffer = target_now || early_to_buffer;
@@ -387,153 +328,6 @@ module sy_fetch
       .dma_write_o  (dma_write)
   );
 
-  // BACK-EDGE FOLLOWING
-  // Without the body in the loop buffer, F0 jumps to the start lines once the
-  // lines of the end packet are requested, then leaves the next pass to the
-  // buffer.
-  // The next line is worked out for the target and for the other request,
-  // each with and without a return commit, and the late commit decision only
-  // picks among them.
-  typedef struct packed {
-    logic [1:0]         now;
-    logic [LINE_AW-1:0] after;
-  } follow_t;
-
-  function automatic follow_t follow_pick(
-      input logic [LINE_AW-1:0] line, input logic [1:0] ok, input logic [1:0] done,
-      input logic [1:0][LINE_AW-1:0] end_line, input logic [1:0][LINE_AW-1:0] start_line);
-    follow_t r;
-    r.now   = '0;
-    r.after = line + LINE_AW'(2);
-    for (int n = 1; n >= 0; n--) begin
-      if (ok[n] && !done[n] && (line == end_line[n] || line == end_line[n] + LINE_AW'(1))) begin
-        r.now    = '0;
-        r.now[n] = 1'b1;
-        r.after  = start_line[n];
-      end
-    end
-    return r;
-  endfunction
-
-  logic                  ret;
-  logic    [        1:0] follow_ok;
-  logic    [        1:0] followed_q;
-  logic    [        1:0] followed;
-  logic    [        1:0] early_followed;
-  logic    [        1:0] early_done;
-  logic    [        1:0] pend_q;  // the end lines of the pass after the followed one are fetched
-  logic    [        1:0] release_q;  // and PA has taken the followed back-edge
-  logic    [        1:0] pend_live;
-  logic    [        1:0] pend_taken;
-  logic    [        1:0] second_now;
-  logic    [        1:0] follow_now;
-  logic    [LINE_AW-1:0] line_after;
-  follow_t               early_plain;
-  follow_t               early_ret;
-  follow_t               target_plain;
-  follow_t               target_ret;
-  follow_t               follow_sel;
-
-  assign ret = commit_i.valid && commit_i.br_taken && commit_i.br_ret;
-  assign follow_ok = ret ? follow_ret_ok : follow_plain_ok;
-
-  // A taken branch truncates the buffer and may drop followed start lines, so
-  // a back-edge can be followed again after it, as after a refetch or a steer.
-  // A pass that records nothing is followed once, because the pass after it
-  // records. A loop that replays a head in every pass is followed at every
-  // back-edge, and each back-edge that PA takes lets F0 follow the next one.
-  assign early_followed = (redirect_i.valid || resteer || steer_now) ? 2'b00 :
-                          followed_q & ~(rearm & follow_again);
-  assign followed = target_now ? 2'b00 : early_followed;
-
-  // F0 stays one pass ahead of PA. Once it has followed a back-edge, it
-  // fetches the lines of the next pass up to its end lines and waits there
-  // until PA takes the followed back-edge. It then follows the next one, or
-  // goes on to the exit lines when the count has run out.
-  logic [1:0] pend_base;
-
-  assign pend_base = (redirect_i.valid || resteer) ? 2'b00 : pend_q;
-  assign pend_live = steer_now ? 2'b00 : pend_base;
-  assign pend_go = pend_base & (rearm | release_q) & follow_plain_ok;
-  assign pend_loop = !pend_go[0];
-  assign follow_hold = |(pend_base & follow_plain_ok);
-  assign early_done = early_followed | ({1'b0, pend_now} << pend_loop) |
-                      ({1'b0, keep_steer} << keep_loop_q);
-
-  // The report of the back-edge before does not clear this view, because in
-  // a one-packet body it arrives in the cycle of the next back-edge.
-  assign follow_seen   = (redirect_i.valid || resteer || steer_now) ? 2'b00 : followed_q | pend_q;
-  assign rest_followed = follow_seen[rest_loop];
-
-  // F0 waits only once it has requested the line after the end packet too,
-  // which a pass that falls through early or a later end would need. End
-  // lines that both loops share are held only for the inner loop, whose
-  // back-edges come first. For the outer loop F0 cannot tell whose pass it
-  // is fetching there, so those lines are left to the follow of one pass.
-  logic [1:0] end_match;
-
-  always_comb begin
-    for (int n = 0; n < 2; n++) begin
-      end_match[n] = follow_plain_ok[n] &&
-                     (early_line == follow_last[n] || early_line == follow_last[n] + LINE_AW'(1));
-    end
-    second_now = end_match & early_done & follow_again & (~{end_match[0], end_match[1]} | inner);
-  end
-
-  assign pend_taken = {2{fetch_gnt && fetch_to_buffer && !target_now}} &
-                      (({1'b0, pend_now} << pend_loop) | second_now);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pend_q    <= '0;
-      release_q <= '0;
-    end else begin
-      pend_q    <= ((pend_live & ~pend_taken & {2{!target_now}}) | (second_now & pend_taken)) &
-                   follow_plain_ok;
-      release_q <= pend_live & (rearm | release_q) & ~pend_taken & {2{!target_now}} &
-                   follow_plain_ok;
-    end
-  end
-
-  assign early_plain = follow_pick(
-      early_line, follow_plain_ok, early_done, follow_end, follow_start
-  );
-  assign early_ret = follow_pick(early_line, follow_ret_ok, early_done, follow_end, follow_start);
-  assign target_plain = follow_pick(target_line, follow_plain_ok, 2'b00, follow_end, follow_start);
-  assign target_ret = follow_pick(target_line, follow_ret_ok, 2'b00, follow_end, follow_start);
-
-  always_comb begin
-    case ({
-      target_now, ret
-    })
-      2'b00:   follow_sel = early_plain;
-      2'b01:   follow_sel = early_ret;
-      2'b10:   follow_sel = target_plain;
-      default: follow_sel = target_ret;
-    endcase
-  end
-
-  assign follow_now = follow_sel.now;
-  assign line_after = follow_sel.after;
-
-  // A follow of one loop drops the record of the other, whose followed
-  // lines the passes in between pop, so that its back-edge is followed or
-  // steered again.
-  logic [1:0] new_follow;
-
-  assign new_follow = (follow_now & {2{fetch_gnt && fetch_to_buffer}}) |
-                      (({1'b0, pend_now} << pend_loop) & {2{fetch_gnt && !target_now}}) |
-                      ({1'b0, keep_now} << keep_loop_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      followed_q <= '0;
-    end else begin
-      followed_q <= ((followed & ~{new_follow[0], new_follow[1]}) | new_follow) &
-                    (follow_ok | follow_keep);
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fetch_line_q <= '0;
@@ -544,7 +338,7 @@ module sy_fetch
     end else if (jump) begin
       fetch_line_q <= jump_line;
     end else if (steer_now) begin
-      fetch_line_q <= steer_line_q;
+      fetch_line_q <= steer_wait_line;
     end
   end
 
@@ -559,7 +353,7 @@ module sy_fetch
   logic [FB_LINES-1:0] f1_write;
 
   assign head_d = fb_head_q + pop[FB_AW-1:0];
-  assign keep_ahead = keep_entry_q - head_d;
+  assign keep_ahead = keep_entry - head_d;
   assign count_left = fb_count_q - pop;
 
   // In the cycle after the back-edge the packets still to leave PA come from
@@ -844,12 +638,7 @@ module sy_fetch
   `SY_ASSERT_NEVER(refill_with_allocation, refill_take && fetch_to_buffer)
   `SY_COVER(dead_copy_refilled, fetch_gnt && refill_take)
   `SY_COVER(moved_boundary_fetched, fetch_gnt && steer_now && !target_now)
-  `SY_COVER(rest_of_body_fetched, fetch_gnt && steer_now && steer_rest_q && !target_now)
-  `SY_ASSERT_KNOWN(follow_known, {followed_q, pend_q, release_q, early_want_q, keep_end_q})
-  `SY_ASSERT(released_while_pending, (release_q & ~pend_q) == 2'b00)
-  `SY_COVER(back_edge_followed_again, fetch_gnt && pend_now && !target_now)
   `SY_COVER(fetch_waits_for_back_edge, follow_hold && run_q && seq_room && !early_req)
-  `SY_COVER(followed_back_edge_not_steered, rest_steer && rest_followed)
 `endif
 
 endmodule
