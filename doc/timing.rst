@@ -9,10 +9,10 @@ macros have a single library, so the same macro timing is used at both
 corners.
 
 Every figure below comes from one sign-off run on the RTL of commit
-``029cc04``: ``make -j5 synth pnr equiv SYNTH_THREADS=2 PNR_THREADS=2
+``cee6640``: ``make -j5 synth pnr equiv SYNTH_THREADS=2 PNR_THREADS=2
 EQUIV_THREADS=2`` in a fresh clone, followed by ``make gates``. The three
-targets of the first call finished without an error in 20 min of wall time on
-an 8-core machine that was also running simulations. Later commits change no
+targets of the first call finished without an error in 31 min of wall time on
+an 8-core machine that was also running the full simulation suite. Later commits change no
 file under ``rtl/``, ``syn/`` or ``tools/``.
 
 Constraints
@@ -93,10 +93,10 @@ Two slacks are given for every run:
 All 21 runs completed and every one meets the estimate. By the ideal clock
 the two whole builds and five large units miss, on the paths named in the
 table. The large build whole grew from 1,170,455 cells on ``1a3f6c5`` to
-1,274,345, while its units kept their size within 1%. The cause of that growth
+1,281,486, while its units kept their size within 1%. The cause of that growth
 was not looked into.
 
-.. list-table:: ``make synth`` on ``029cc04``
+.. list-table:: ``make synth`` on ``cee6640``
    :header-rows: 1
 
    * - Run
@@ -105,20 +105,20 @@ was not looked into.
      - Cells
      - Worst path by the ideal clock, where it misses
    * - small ``sy_dsp``
-     - -443.4
-     - 7.2
-     - 166,661
-     - ``u_dispatch.ex_pkt_q[422]`` to ``u_fetch.fetch_line_q[6]``
+     - -460.7
+     - 85.7
+     - 170,681
+     - ``u_dispatch.ex_pkt_q[446]`` to ``u_fetch.fetch_line_q[3]``
    * - large ``sy_dsp``
-     - -463.2
-     - 27.3
-     - 1,274,345
-     - ``u_scalar_rf.win_q[100]`` to the row register of ITCM bank 0
+     - -664.5
+     - 110.4
+     - 1,281,486
+     - ``u_scalar_rf.win_q[184]`` to an address pin of an ITCM bank 0 macro
    * - large ``sy_fetch``
-     - -38.0
-     - 52.2
-     - 66,255
-     - ``fb_count_q[3]`` to ``u_pa.u_loop.u_state.loop_q[56]``
+     - -107.3
+     - 30.7
+     - 67,173
+     - ``redirect_i[33]`` to the row register of ITCM bank 0
    * - large ``sy_dispatch``
      - -44.4
      - 3.7
@@ -219,7 +219,7 @@ floorplan to the final report. The small build is laid out whole. The large
 build is laid out unit by unit, and a large unit that has more than 40,000
 cells after synthesis is laid out by its submodules, with fewer vector lanes
 or with fewer slots. Every reduced parameter stays inside the span between
-the small and the large build. ``sy_fetch`` (66,255 cells) is laid out by
+the small and the large build. ``sy_fetch`` (67,173 cells) is laid out by
 ``sy_fetch_itcm`` and ``sy_fetch_align`` at full size and by ``sy_fetch_pa``
 and the whole fetch at four slots, which hold the fetch buffer and line select.
 ``sy_vissue`` (565,730 cells) is laid out by its issue stage at full size, its
@@ -248,7 +248,7 @@ that misses.
 Utilization is the area of the cells and macros over the core area. All 22
 blocks pass, with every net routed and no DRC violation.
 
-.. list-table:: ``make pnr`` on ``029cc04``
+.. list-table:: ``make pnr`` on ``cee6640``
    :header-rows: 1
 
    * - Block
@@ -263,14 +263,14 @@ blocks pass, with every net routed and no DRC violation.
      - BC hold (ps)
    * - small ``sy_dsp``
      - small build
-     - 166,661
-     - 185,269
+     - 170,681
+     - 187,447
      - 16
      - 46%
-     - 210.4
-     - 16.9
-     - 1044.4
-     - 9.1
+     - 133.6
+     - 13.9
+     - 928.5
+     - 9.6
    * - large ``sy_dispatch``
      - large
      - 15,303
@@ -403,24 +403,24 @@ blocks pass, with every net routed and no DRC violation.
      - 36.5
    * - large-i4 ``sy_fetch_pa``
      - ``ISSUE_W=4``
-     - 33,872
-     - 39,526
+     - 35,280
+     - 40,041
      - 0
-     - 50%
-     - 61.6
-     - 23.8
-     - 504.9
-     - 8.0
+     - 49%
+     - 50.2
+     - 29.1
+     - 503.4
+     - 10.4
    * - large-i4 ``sy_fetch``
      - ``ISSUE_W=4``
-     - 41,775
-     - 46,829
+     - 43,549
+     - 49,390
      - 16
      - 46%
-     - 199.9
-     - 27.7
-     - 647.1
-     - 17.6
+     - 202.1
+     - 25.5
+     - 589.7
+     - 15.0
    * - large-v256 ``sy_valu``
      - ``VLEN=256``
      - 9,644
@@ -515,82 +515,82 @@ preset pin from ``rst_ni``, a tie cell or the synchronizer, through buffers
 and inverters alone. The second step keeps the guard, so the clock and reset
 trees that the layout builds are covered by the proof.
 
-The clock and clear check of the small build found 25,049 clock pins on
-``clk_i``, 5,421 clear pins on the reset synchronizer, one on ``rst_ni`` (the
-port reset flop of the synchronizer) and 5,422 tied off, and passed. Every
+The clock and clear check of the small build found 25,120 clock pins on
+``clk_i``, 5,492 clear pins on the reset synchronizer, one on ``rst_ni`` (the
+port reset flop of the synchronizer) and 5,493 tied off, and passed. Every
 proof of both steps ended equivalent (exit 0).
 
-.. list-table:: ``make equiv`` on ``029cc04``, wall time of each step with two threads
+.. list-table:: ``make equiv`` on ``cee6640``, wall time of each step with two threads beside the simulation suite
    :header-rows: 1
 
    * - Block
      - Synthesis against RTL (s)
      - Layout against synthesis (s)
    * - small ``sy_dsp``
-     - 201
-     - 18
+     - 364
+     - 20
    * - large ``sy_dispatch``
-     - 12
-     - 2
+     - 42
+     - 4
    * - large ``sy_scalar_rf``
+     - 23
+     - 5
+   * - large ``sy_pred_rf``
+     - 2
+     - 3
+   * - large ``sy_salu``
      - 8
      - 2
-   * - large ``sy_pred_rf``
-     - 0
-     - 1
-   * - large ``sy_salu``
-     - 3
-     - 0
    * - large ``sy_branch``
-     - 1
-     - 1
+     - 3
+     - 3
    * - large ``sy_sls``
-     - 1
+     - 3
      - 1
    * - large ``sy_vcap``
-     - 2
-     - 0
+     - 1
+     - 1
    * - large ``sy_ctrl``
-     - 2
+     - 4
      - 1
    * - large ``sy_vq``
-     - 12
-     - 2
-   * - large ``sy_dtcm``
-     - 11
+     - 17
      - 3
+   * - large ``sy_dtcm``
+     - 13
+     - 4
    * - large ``sy_dma_slave``
      - 3
      - 1
    * - large ``sy_fetch_itcm``
-     - 2
+     - 3
      - 1
    * - large ``sy_fetch_align``
      - 2
-     - 0
+     - 1
    * - large-i4 ``sy_fetch_pa``
-     - 34
-     - 20
-   * - large-i4 ``sy_fetch``
-     - 46
+     - 43
      - 6
+   * - large-i4 ``sy_fetch``
+     - 55
+     - 9
    * - large-v256 ``sy_valu``
-     - 4
+     - 6
      - 1
    * - large-v256 ``sy_vperm``
-     - 4
-     - 0
+     - 5
+     - 1
    * - large ``sy_vissue_stage``
-     - 8
+     - 11
      - 2
    * - large-v256 ``sy_vissue_rf``
-     - 14
-     - 1
+     - 20
+     - 2
    * - large-v128 ``sy_vmac``
-     - 19
+     - 27
      - 2
    * - large-v128-w32 ``sy_vlsu``
-     - 15
+     - 24
      - 1
 
 Netlist checks
@@ -609,7 +609,7 @@ ASAP7 cell models and the simulation models of the RAM macros (``rtl/sim/``).
   release that ``halted_o``, ``exc_valid_o``, ``irq_ack_o`` and the valid and
   ready signals of both AXI ports are known.
 
-Both passed on the netlist of ``029cc04`` (166,661 cells). The ``fir`` run kept the MAC
+Both passed on the netlist of ``cee6640`` (170,681 cells). The ``fir`` run kept the MAC
 slot busy in 16,384 of the 16,652 kernel cycles (98.4%), as the RTL does.
 
 Failing paths
@@ -622,10 +622,13 @@ exception was added for any of them.
 
 - The small build whole misses from the EX1 packet register of dispatch into
   the fetch line of F0, the redirect path of a taken branch.
-- The large build whole misses from the scalar register file into the row
-  register of the ITCM, the path of a BR target to the ITCM request.
-- ``sy_fetch`` misses from the fetch-buffer count into the loop state of packet
-  assembly, ``sy_dispatch`` from its packet input into the EX1 register,
+- The large build whole misses from the scalar register file into the
+  address of an ITCM macro, the path of a BR target to the ITCM request.
+- ``sy_fetch`` misses from its redirect input into the row register of the
+  ITCM, and the four-slot fetch and packet assembly that are laid out miss
+  by -108.1 and -104.6 ps from the program counter and the fetch-buffer head
+  into the loop state of packet assembly (their estimates +63.4 and +30.5 ps).
+  ``sy_dispatch`` misses from its packet input into the EX1 register,
   ``sy_vissue`` between the MAC products of V1 and V2, ``sy_vlsu`` in the row
   selection of the address cycle and ``sy_dtcm`` from a DMA read request into
   a bank row register.
