@@ -1,7 +1,7 @@
 from dv.model import isa
-from dv.tests.common import Case, align, emit, finish, itcm_rewrite_arg, line_bytes, loop_pairs, \
-    nops, program, rewrite_count_problems, sim_lines, trace, wait_loop, zero_backedge_arg
-
+from dv.tests.common import Case, align, emit, finish, fixed_write_windows, itcm_rewrite_arg, \
+    line_bytes, loop_pairs, nops, program, rewrite_count_problems, sim_lines, trace, wait_loop, \
+    zero_backedge_arg
 LEAD = (4, 5, 6, 7, 8, 10)  # packets from the trigger to the branch
 BEATS, BURSTS = 16, 4   # FIXED writes, one beat a cycle
 COUNT = 3
@@ -89,8 +89,7 @@ def build(params):
         problems = rewrite_count_problems(case_dir, len(rewrites))
         windows = {'single': [int(text.split()[-1])
                               for text in sim_lines(case_dir, 'tb control: ITCM rewrite')],
-                   'fixed': [int(text.split()[11].rstrip(','))
-                             for text in sim_lines(case_dir, 'tb control: ITCM FIXED writes')]}
+                   'fixed': [high for _, high, _ in fixed_write_windows(case_dir)]}
         if len(windows['fixed']) != len(fixed):
             problems.append(f'{len(windows["fixed"])} FIXED write runs for {len(fixed)} blocks')
             return problems

@@ -346,6 +346,20 @@ def sim_lines(case_dir, prefix):
     return [line for line in text.splitlines() if line.startswith(prefix)]
 
 
+def fixed_write_windows(case_dir):
+    """(first cycle, last cycle, beats) of every run of FIXED ITCM writes, in order."""
+    windows = []
+    for line in sim_lines(case_dir, 'tb control: ITCM FIXED writes'):
+        fields = line.split()
+        windows.append((int(fields[9]), int(fields[11].rstrip(',')), int(fields[12])))
+    return windows
+
+
+def spare_in_bank(spare, line, address):
+    """Of the two lines at spare, the one in the ITCM bank of address (lines alternate banks)."""
+    return spare + line * ((address // line - spare // line) % 2)
+
+
 def model_run(prog, params, stop='stop', boot=BOOT, replay=()):
     """The program on the reference model, by default without interrupts."""
     from dv.model import sy_model

@@ -1,6 +1,6 @@
 from dv.model import isa
-from dv.tests.common import NMI_LINE, Case, emit, finish, irq_script, line_bytes, nops, \
-    pin_cycles, program, sim_lines, trace
+from dv.tests.common import NMI_LINE, Case, emit, finish, fixed_write_windows, irq_script, \
+    line_bytes, nops, pin_cycles, program, trace
 from dv.tests.irq_entry_timing import IRQ_LINE, entry_address
 
 FAR_LINE = 5      # its vector packet branches to a handler elsewhere
@@ -77,10 +77,7 @@ def build(params):
 
     def sim_check(case_dir, result, params):
         problems = []
-        windows = []
-        for text in sim_lines(case_dir, 'tb control: ITCM FIXED writes'):
-            fields = text.split()
-            windows.append((int(fields[9]), int(fields[11].rstrip(',')), int(fields[12])))
+        windows = fixed_write_windows(case_dir)
         if len(windows) != len(blocks):
             problems.append(f'{len(windows)} FIXED write runs for {len(blocks)} blocks')
         for (low, high, beats), (_, _, _, size, _) in zip(windows, blocks):

@@ -1,7 +1,6 @@
 from dv.model import isa
-from dv.tests.common import Case, align, emit, finish, flow_problems, line_bytes, nops, program, \
-    sim_lines, trace, wait_loop, zero_backedge_arg
-
+from dv.tests.common import Case, align, emit, finish, fixed_write_windows, flow_problems, \
+    line_bytes, nops, program, spare_in_bank, trace, wait_loop, zero_backedge_arg
 COUNT = 20
 BODY = 12          # packets between the setup's start and end
 LATER = 4          # packets that the move to LE adds after the old end
@@ -65,8 +64,7 @@ def build(params):
     # the spare line of the same bank, counting lines L and L+1 as the two banks
     fixed = []
     for name, rest, last in runs:
-        bank = labels[f'{name}_{rest}'] // line % 2
-        address = SPARE + line * ((bank - SPARE // line) % 2)
+        address = spare_in_bank(SPARE, line, labels[f'{name}_{rest}'])
         bursts = COUNT * (last + 1) // BURST_CYCLES + 1
         fixed.append(f'{labels[f"{name}_setup"]:x}:1:{address:x}:{BEATS}:{bursts}:2')
     checks = []
@@ -80,10 +78,7 @@ def build(params):
 
     def sim_check(case_dir, result, params):
         problems = []
-        windows = []
-        for text in sim_lines(case_dir, 'tb control: ITCM FIXED writes'):
-            fields = text.split()
-            windows.append((int(fields[9]), int(fields[11].rstrip(','))))
+        windows = [(low, high) for low, high, _ in fixed_write_windows(case_dir)]
         if len(windows) != len(fixed):
             problems.append(f'{len(windows)} of {len(fixed)} FIXED streams ran')
         events = trace(case_dir)

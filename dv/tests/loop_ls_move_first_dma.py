@@ -1,8 +1,7 @@
 from dv.model import isa
-from dv.tests.common import Case, align, counting_handler, emit, finish, flow_problems, \
-    irq_script, line_bytes, log_events, nops, program, sim_lines, trace, wait_loop, \
-    zero_backedge_arg
-
+from dv.tests.common import Case, align, counting_handler, emit, finish, fixed_write_windows, \
+    flow_problems, irq_script, line_bytes, log_events, nops, program, spare_in_bank, trace, \
+    wait_loop, zero_backedge_arg
 COUNT = 20
 BODY = 12
 SPARE = 0x600      # lines whose first words the DMA rewrites, never run
@@ -59,8 +58,7 @@ def build(params):
     # the spare line of the same bank, counting lines L and L+1 as the two banks
     fixed = []
     for name, rest in streams:
-        bank = labels[f'{name}_{rest}'] // line % 2
-        address = SPARE + line * ((bank - SPARE // line) % 2)
+        address = spare_in_bank(SPARE, line, labels[f'{name}_{rest}'])
         bursts = COUNT * BODY // BURST_CYCLES + 1
         fixed.append(f'{labels[f"{name}_setup"]:x}:1:{address:x}:{BEATS}:{bursts}:2')
     script = irq_script(*[(labels[f'{name}_{packet}'], number, 0, 0, 0, 0, 0)
@@ -78,10 +76,7 @@ def build(params):
     # back-edge after it is.
     def sim_check(case_dir, result, params):
         problems = []
-        windows = []
-        for text in sim_lines(case_dir, 'tb control: ITCM FIXED writes'):
-            fields = text.split()
-            windows.append((int(fields[9]), int(fields[11].rstrip(','))))
+        windows = [(low, high) for low, high, _ in fixed_write_windows(case_dir)]
         if len(windows) != len(fixed):
             problems.append(f'{len(windows)} of {len(fixed)} FIXED streams ran')
         returns = log_events(case_dir, 'I')

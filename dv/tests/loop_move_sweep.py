@@ -3,9 +3,8 @@ from dataclasses import dataclass
 from typing import Optional
 
 from dv.model import isa
-from dv.tests.common import Case, body_gap_problems, const, emit, finish, line_bytes, nops, \
-    program, sim_lines, trace, wait_loop, zero_backedge_arg
-
+from dv.tests.common import Case, body_gap_problems, const, emit, finish, fixed_write_windows, \
+    line_bytes, nops, program, trace, wait_loop, zero_backedge_arg
 SEED = 2024          # fixed seed of the drawn part of the grid
 LEAD = 7             # least distance of a move to LS before its end packet
 LONGEST = 30         # body packets
@@ -286,11 +285,9 @@ def build(params):
 
     def sim_check(case_dir, result, params):
         events = trace(case_dir)
-        windows, written = [], 0
-        for text in sim_lines(case_dir, 'tb control: ITCM FIXED writes'):
-            fields = text.split()
-            windows.append((int(fields[9]), int(fields[11].rstrip(','))))
-            written += int(fields[12])
+        runs = fixed_write_windows(case_dir)
+        windows = [(low, high) for low, high, _ in runs]
+        written = sum(beats for _, _, beats in runs)
         problems, report = [], []
         planned = sum(beats * bursts for _, _, _, beats, bursts, _ in fixed)
         if written != planned:
