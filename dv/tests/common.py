@@ -630,3 +630,60 @@ def flow_problems(events, region, pairs):
                                 f'{cycle - previous[0] - 1} cycles at cycle {cycle}')
         previous = (cycle, pc)
     return problems
+
+
+# WORDS BY PASS
+def words_by_pass(lines, start, watched):
+    """The op words that each packet of watched ({address: name}) ran in each
+    pass of a write log, a pass beginning at every commit of start."""
+    passes = []
+    address = None
+    for line in lines:
+        fields = line.split()
+        if len(fields) < 3:
+            continue
+        if fields[1] == '@':
+            address = int(fields[2], 16)
+            if address == start:
+                passes.append({})
+        elif fields[1] == 'O' and passes and address in watched:
+            passes[-1].setdefault(watched[address], []).append(
+                tuple(int(word, 16) for word in fields[2:]))
+    return passes
+
+
+def pass_letters(lines, start, watched, letters):
+    """For each name of watched, one string per pass with a letter for every run
+    of that packet (letters maps op words to a letter, others show as *, and a
+    pass that did not run it as -)."""
+    passes = words_by_pass(lines, start, watched)
+    return {name: [''.join(letters.get(words, '*') for words in runs.get(name, ())) or '-'
+                   for runs in passes]
+            for name in dict.fromkeys(watched.values())}
+
+
+def pass_words_problems(case_dir, result, start, watched, letters, expected=None, what=''):
+    """Problems of the words that the watched packets ran in each pass, the
+    simulation against the model and, for the names in expected, the model
+    against the instruction set's letters (? stands for any run)."""
+    path = case_dir / 'rtl.log'
+    rtl = pass_letters(path.read_text().splitlines() if path.is_file() else [], start, watched,
+                       letters)
+    model = pass_letters(result.log, start, watched, letters)
+    problems = []
+    for name, runs in model.items():
+        shown = f'rtl {" ".join(rtl[name])}, model {" ".join(runs)}'
+        if rtl[name] != runs:
+            first = next(number for number in range(max(len(runs), len(rtl[name])))
+                         if number >= min(len(runs), len(rtl[name]))
+                         or runs[number] != rtl[name][number])
+            problems.append(f'{what}{name} first differs in pass {first + 1}, by pass {shown}')
+        if expected and name in expected:
+            wanted = expected[name]
+            wrong = len(wanted) != len(runs) or any(
+                len(want) != len(got) or any(w not in ('?', g) for w, g in zip(want, got))
+                for want, got in zip(wanted, runs))
+            if wrong:
+                problems.append(f'{what}{name} by pass, instruction set {" ".join(wanted)}, '
+                                f'{shown}')
+    return problems
