@@ -152,6 +152,21 @@ words to regions that ran only new ones. ``halt_patch`` rewrites the code
 through the DMA port while the core is halted (``+halt_at`` with an address
 and a size), inside and outside a loop, and then resumes or steps.
 
+Four tests check the words that run where the loop buffer must not stand in
+for fetch. In each the DMA rewrites a packet after a pass has run it, and a
+redirect follows the response before the pass that reads it again.
+``loop_ls_move_new_words`` moves LS0 to its own value in p4 of passes 25 to
+40 of a 12-packet loop of 40 passes and takes an irq after the write of p8.
+Every pass from 25 on must add the new step, which the test reads from the
+stores of p0 on the AXI master. ``loop_ls_move_inflight_words`` moves LS0
+only in the first pass, so the next pass must fetch the packets after the
+move. ``loop_unrecorded_inner_words`` sets up an inner loop in an outer pass
+that records nothing, after a move of the outer LS or an irq return, with a
+taken branch in every inner pass. ``loop_flush_capture_words`` takes an irq
+at the target of a branch that skips p6, and the discarded target must not
+replace p6 in its slot. When one fails, it prints the words that each
+rewritten packet ran in every pass, as run and as the model expects them.
+
 We time every back-edge of the tests around ITCM writes at zero cycles
 through the writes. The exit after an earlier LE is not timed once a branch
 has landed since the move (``loop_exit_dma_redirect``), because it then reads
