@@ -106,7 +106,7 @@ def build(params):
             if pc == start:
                 starts.append(cycle)
             if len(starts) > 1 and previous in body and pc in body and cycle > before + 1:
-                where = f'{body[previous]} to {body[pc]} {cycle - before - 1}'
+                where = f'{cycle - before - 1} cycles from {body[previous]} to {body[pc]}'
                 bubbles[where] = bubbles.get(where, 0) + 1
             if pc == exit_address:
                 end = cycle
@@ -136,7 +136,7 @@ def build(params):
             stamped = [later - earlier for earlier, later in zip(stamps, stamps[1:])]
             lengths, bubbles = pass_figures(events, name)
             figures = ', '.join(map(str, lengths))
-            places = ', '.join(f'{where} cycles x{count}' for where, count in bubbles.items())
+            places = ', '.join(f'{where} in {count} passes' for where, count in bubbles.items())
             report.append(f'{name}: {figures}' + (f'; bubbles {places}' if places else ''))
             found = []
             if len(lengths) != COUNT:
