@@ -195,6 +195,15 @@ pads). ``loop_ls_move_outer_inner`` moves LS1 in the first packet of a LOOPI
 take 29 or 32 cycles. The last two tests place the LOOP1 setup at every word
 of its fetch line, because the lost cycles depend on it.
 
+``loop_move_nested_pass`` stamps the outer passes of the sweep case
+``L1_b28_c6_in0_s2_b18_c4_m4_im9_dma2`` with CYCLO in q0 and q1. A LOOPI 1
+of 6 passes over 28 packets moves LS1 to its own value in q4 and holds a
+LOOPI 0 of 4 passes over 18 packets, which moves LS0 to its own value in
+its tenth packet. The LOOP1 setup is placed at words 0 to 3 of its line,
+without DMA and under FIXED bursts of 16 word beats to a spare line in
+either ITCM bank. Every outer pass after the first must take 82 cycles, the
+last one up to the packet after the loop.
+
 Nine more tests place moves to LS where a pass runs from fetch and time
 every step from the commit trace, between two packets in address order,
 across a back-edge and out of the loop, at zero cycles. Most also stamp
