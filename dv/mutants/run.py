@@ -32,13 +32,11 @@ def apply(row, rtl_copy):
         return False
     lines = path.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
+    # A row is never moved by its text alone, because the same text elsewhere
+    # may do another job. A row whose line changed is moved by hand to the
+    # line that now does its job.
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        # Edits above the line move it. It is still the drawn line when its
-        # text occurs exactly once in the file.
-        matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(matches) != 1:
-            return False
-        index = matches[0]
+        return False
     text = lines[index]
     indent = text[: len(text) - len(text.lstrip())]
     lines[index] = indent + row["new"] + "\n"
@@ -61,7 +59,7 @@ def prove(row, folder, clean, reset_config=None, parts=()):
     shutil.copytree(clean, folder / "gold")
     shutil.copytree(clean, folder / "gate")
     if not apply(row, folder / "gate"):
-        return "line-gone"
+        return "line-changed"
     if not config.is_file():
         return "equivalent" if reset_proof.prove(folder, reset_config, PROOF_TIMEOUT, parts) else "unproved"
     shutil.copy(config, folder / "proof.eqy")
@@ -91,7 +89,7 @@ def run_mutant(row, args, baseline):
     elif row["test"].startswith("equivalent"):
         result = prove(row, folder / "proof", args.clean)
     elif not apply(row, rtl_copy):
-        result = "line-gone"
+        result = "line-changed"
     elif not baseline[row["test"]].result():
         result = "no-baseline"
     elif not make("elab", folder / "elab.log", **variables):
@@ -172,7 +170,7 @@ def main():
             counts[result] = counts.get(result, 0) + 1
             print(f"{row['id']}\t{row['unit']}\t{row['file']}:{row['line']}\t{result}", flush=True)
 
-    print(", ".join(f"{count} {result}" for result, count in sorted(counts.items())))
+    print(f"{len(rows)} rows: " + ", ".join(f"{count} {result}" for result, count in sorted(counts.items())))
     # A survivor listed in the known-issues file is waived like a waived row.
     listed = set()
     for line in KNOWN_ISSUES.read_text().splitlines():
