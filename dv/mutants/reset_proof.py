@@ -81,7 +81,7 @@ def reset_start(state):
     ]
 
 
-def harness(ports, flops, register, matters, bounded=False, settles=False, registers=()):
+def harness(ports, flops, register, matters, registers=()):
     inputs = [(name, width) for name, (direction, width) in ports.items() if direction == "input"]
     lines = ["module harness ("]
     lines.append(",\n".join(f"    input [{width - 1}:0] {escaped(name)}" for name, width in inputs))
@@ -107,20 +107,6 @@ def harness(ports, flops, register, matters, bounded=False, settles=False, regis
     # from one state. Only the mutated reset-value register starts apart.
     start = " && ".join([f"{escaped('gold.' + name)} == {escaped('gate.' + name)}"
                          for name in pairs if name != register] + [same])
-    if bounded:
-        # Both sides start in reset from one state, but for the mutated
-        # register, and from then on the outputs are compared. With settles,
-        # every register pair must also be equal once reset has been off for a
-        # cycle.
-        every = " && ".join(f"{escaped('gold.' + name)} == {escaped('gate.' + name)}" for name in pairs) or "1'b1"
-        lines += reset_start(same) + [
-            "    end",
-            f"    assert (!{escaped('trigger')});",
-        ]
-        if settles:
-            lines.append(f"    if (!first && settled && {escaped('in_rst_ni')}) assert ({every});")
-        lines += ["  end", "endmodule"]
-        return "\n".join(lines) + "\n", len(pairs)
     condition = re.sub(r"\b([A-Za-z_]\w*)\b",
                        lambda match: escaped("gold." + match.group(1))
                        if "gold." + match.group(1) in ports else match.group(1), matters)
@@ -190,8 +176,6 @@ def prove_part(folder, design, config_dir, timeout, in_parts=False):
     top = design["top"]
     files = design["files"].split()
     mode = design.get("mode", "induction")
-    bounded = mode == "bounded"
-    settles = design.getboolean("settles", False)
     register = design.get("register", "")
     matters = design.get("matters", "1'b1")
     registers = design.get("registers", "").split()
@@ -231,7 +215,7 @@ def prove_part(folder, design, config_dir, timeout, in_parts=False):
         return False
     module = json.loads((folder / "miter.json").read_text())["modules"]["miter"]
     flops = flop_wires(module)
-    if not bounded and register and "gold." + register not in flops:
+    if register and "gold." + register not in flops:
         return False
     # Every register named for exclusion must exist, so that a renamed
     # register cannot leave the proof unnoticed.
@@ -248,15 +232,13 @@ def prove_part(folder, design, config_dir, timeout, in_parts=False):
         return False
     module = json.loads((folder / "ports.json").read_text())["modules"]["miter"]
     ports = {name: (port["direction"], len(port["bits"])) for name, port in module["ports"].items()}
-    text, count = harness(ports, flops, register, matters, bounded, settles, registers)
+    text, count = harness(ports, flops, register, matters, registers)
     (folder / "harness.v").write_text(text)
-    result = run_sby(folder, "bmc" if bounded else "prove", depth,
+    result = run_sby(folder, "prove", depth,
                      "read_rtlil miter.il\nread_verilog -formal harness.v\nprep -top harness\n",
                      ["miter.il", "harness.v"], timeout)
     if result is None or result.returncode != 0:
         return False
-    if bounded:
-        return "DONE (PASS, rc=0)" in result.stdout
     return "successful proof by k-induction" in result.stdout
 
 
