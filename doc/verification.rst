@@ -283,6 +283,32 @@ before its inner setup on the mid-span build. Every back-edge and loop exit
 is timed at zero cycles, and the slow ones of each case are listed in
 ``sweep.txt`` in the run's folder.
 
+Returns and interrupt entry after a re-arm
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``return_timing`` times RETI, RETN and RETE as the architecture's Commit
+section gives them. Each return runs in straight-line code with three one-op
+delay packets, and its target lies far away, forward or backward, at every op
+offset of its line and one op or a whole line wide. The delay packets must
+commit in the three cycles after the return and the target 4 cycles after
+it. The test also raises a write collision at every op offset of a line
+outside any shadow, and the RETE of the handler must bring the faulting
+packet back with EBD 0 and the same timing. ``return_rearm_timing`` raises the
+collision in delay packet 1, 2 or 3 of a taken B or BR instead. The faulting
+packet must come back 4 cycles after the RETE, followed by the delay packets
+still owed and then the branch target, and the handler must log EBD 3, 2 or
+1 with the target in EBT.
+
+``irq_rearm_latency`` faults the first delay packet of a B, so that RETE
+re-arms it with all three delay packets owed and a far target. An NMI is
+raised a cycle later in each of six returns, from two packets ahead of the
+RETE, so that the take waits for the re-armed target. Every entry must reach
+the handler within the 16 cycles of the interface, and at least one must be
+taken at a re-armed target. ``irq_rearm_dma_latency`` does the same with
+faults in each delay position, near and far targets, and loads in the first
+two delay packets of RETE and in the re-armed second delay packet from a DTCM
+bank that the DMA streams into.
+
 A test can name the rule violations that the
 model must flag (``loop_ls_move`` names a move to LS 3 packets before the
 end), and any other flag fails it.

@@ -1,0 +1,117 @@
+from dv.model import isa
+from dv.tests.common import EXC_ENTRY, NMI_LINE, Case, const, delay_fault, emit, \
+    fault_log_check, fault_operands, finish, irq_script, log_events, nops, pin_cycles, program, \
+    sim_lines, vector_entry
+
+LOG = 0x3000
+FAR = 0x2000     # targets, past the lines that fetch holds after the re-arm
+LIMIT = 16
+DELAYS = 8
+BANK = 5
+LOAD_BASE = 0x4000
+STREAM_BASE = 0x6000
+MISALIGNED, COLLISION = 3, 2
+
+
+def loading_handler(prog, params):
+    """retrying_handler with loads from the streamed bank in the first two delay packets of RETE."""
+    vector_entry(prog, params, EXC_ENTRY, 'exception_handler')
+    here = prog.addr
+    prog.at(0x800)
+    prog.label('exception_handler')
+    for register in ('ecause', 'ebd', 'ebt', 'epc'):
+        if register == 'epc':
+            prog.label('raise')
+        emit(prog, isa.mvc_from(26, register))
+        emit(prog, isa.st(26, 18, 1, pi=True))
+    emit(prog, isa.andi(12, 12, -4))
+    emit(prog, isa.cmpi(3, 0, 0, 'ne'))
+    emit(prog, isa.rete())
+    emit(prog, isa.ld(24, 22, 0))
+    emit(prog, isa.ld(25, 23, 0))
+    nops(prog, 1)
+    prog.at(here)
+
+
+def build(params):
+    prog = program(params)
+    width = params['dtcm_bank_w'] // 8
+    row = width * params['dtcm_banks']
+
+    # The NMI handler's first packet commits in its first cycle in EX1.
+    here = prog.addr
+    prog.at(0)
+    emit(prog, isa.addi(21, 21, 1))
+    emit(prog, isa.retn())
+    nops(prog, 3)
+    prog.at(here)
+
+    loading_handler(prog, params)
+    const(prog, 22, LOAD_BASE + BANK * width)
+    const(prog, 23, LOAD_BASE + BANK * width + row)
+    emit(prog, isa.movk(18, LOG))
+
+    # A delay packet of a B faults, so that RETE re-arms it with 3, 2 or 1
+    # packets owed. Far targets have the second delay packet load from the
+    # streamed bank, also after the re-arm when the first one faulted.
+    misaligned = [isa.ld(1, 12, 0), isa.addi(9, 9, 1)]
+    collision = [isa.mvc_from(13, 'lc0'), isa.addi(13, 13, 1, g=('p', 3))]
+    far = []
+    expected = []
+    for slot, fault, cause in ((1, misaligned, MISALIGNED), (2, misaligned, MISALIGNED),
+                               (3, collision, COLLISION)):
+        for placement in ('far', 'near'):
+            for repeat in range(DELAYS):
+                name = f'slot{slot}_{placement}_{repeat}'
+                target = f'{name}_target'
+                fault_operands(prog)
+                if placement == 'near':
+                    delay_fault(prog, name, [isa.b(target)], slot, fault)
+                else:
+                    emit(prog, isa.b(target))
+                    for position in (1, 2, 3):
+                        if position == slot:
+                            prog.label(f'{name}_fault')
+                            emit(prog, *fault)
+                        elif position == 2:
+                            emit(prog, isa.ld(26, 22, 0))
+                        else:
+                            emit(prog, isa.addi(10 + position, 10 + position, 1))
+                    emit(prog, isa.addi(14, 14, 1))  # skipped
+                    prog.label(f'{name}_back')
+                    far.append((slot, name))
+                expected.append((name, cause, 4 - slot))
+    for register in (11, 12, 13, 14, 15):
+        emit(prog, isa.st(register, 18, 1, pi=True))
+    finish(prog)
+
+    prog.at(FAR)
+    for _, name in far:
+        prog.label(f'{name}_target')
+        emit(prog, isa.addi(15, 15, 1))
+        emit(prog, isa.b(f'{name}_back'))
+        nops(prog, 11)
+
+    # Each return raises the NMI a cycle later than the one before, from the
+    # commit four packets ahead of the RETE.
+    labels = prog.labels
+    script = irq_script((labels['raise'], 0, NMI_LINE, 0, DELAYS - 1, 0, 0))
+    stream = f'+dma_stream={STREAM_BASE + BANK * width:x}:0:16'
+    loaded = {labels[f'{name}_target'] for slot, name in far if slot == 1}
+
+    def sim_check(case_dir, result, params):
+        problems = []
+        raised = len(pin_cycles(case_dir))
+        measured = len(sim_lines(case_dir, 'IRQ latency:'))
+        if raised != len(expected) or measured != raised:
+            problems.append(f'{raised} NMIs raised and {measured} entries measured, '
+                            f'expected {len(expected)} of each')
+        returns = {pc for _, _, pc in log_events(case_dir, 'I')}
+        if not loaded & returns:
+            problems.append('no NMI was taken at a target re-armed with three packets owed')
+        return problems
+
+    return Case(prog, interrupts=True, check=fault_log_check(prog, LOG, expected),
+                sim_check=sim_check,
+                plusargs=[script, stream, '+ack_check', f'+latency_lines={1 << NMI_LINE:x}',
+                          f'+latency_max={LIMIT}', '+irq_wait_max=3000'])

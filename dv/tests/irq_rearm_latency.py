@@ -1,0 +1,70 @@
+from dv.model import isa
+from dv.tests.common import NMI_LINE, Case, emit, fault_operands, finish, irq_script, log_events, \
+    nops, pin_cycles, program, retrying_handler, sim_lines
+
+LOG = 0x3000
+FAR = 0x2000     # targets, past the lines that fetch holds after the re-arm
+LIMIT = 16
+DELAYS = 6
+RETE_AT = 40     # RETE of retrying_handler, in bytes from its start
+
+
+def build(params):
+    prog = program(params)
+
+    # The NMI handler's first packet commits in its first cycle in EX1.
+    here = prog.addr
+    prog.at(0)
+    emit(prog, isa.addi(21, 21, 1))
+    emit(prog, isa.retn())
+    nops(prog, 3)
+    prog.at(here)
+
+    retrying_handler(prog, params)
+    emit(prog, isa.movk(18, LOG))
+
+    # The first delay packet of each B misaligns, so RETE re-arms the B with
+    # all three delay packets owed, and the far target is fetched after them.
+    # An NMI raised while the handler returns can be taken only at that target.
+    names = []
+    for repeat in range(DELAYS):
+        name = f'rearm_{repeat}'
+        fault_operands(prog)
+        emit(prog, isa.b(f'{name}_target'))
+        emit(prog, isa.ld(1, 12, 0), isa.addi(9, 9, 1))
+        emit(prog, isa.addi(11, 11, 1))
+        emit(prog, isa.addi(12, 12, 1))
+        emit(prog, isa.addi(14, 14, 1))  # skipped
+        prog.label(f'{name}_back')
+        names.append(name)
+    finish(prog)
+
+    prog.at(FAR)
+    for name in names:
+        prog.label(f'{name}_target')
+        emit(prog, isa.addi(15, 15, 1))
+        emit(prog, isa.b(f'{name}_back'))
+        nops(prog, 3)
+
+    # Each return raises the NMI a cycle later than the one before, from the
+    # commit two packets ahead of the RETE.
+    labels = prog.labels
+    script = irq_script((labels['exception_handler'] + RETE_AT - 8, 0, NMI_LINE, 0, DELAYS - 1,
+                         0, 0))
+    targets = {labels[f'{name}_target'] for name in names}
+
+    def sim_check(case_dir, result, params):
+        problems = []
+        raised = len(pin_cycles(case_dir))
+        measured = len(sim_lines(case_dir, 'IRQ latency:'))
+        if raised != DELAYS or measured != raised:
+            problems.append(f'{raised} NMIs raised and {measured} entries measured, '
+                            f'expected {DELAYS} of each')
+        returns = {pc for _, _, pc in log_events(case_dir, 'I')}
+        if not targets & returns:
+            problems.append('no NMI was taken at a re-armed target')
+        return problems
+
+    return Case(prog, interrupts=True, sim_check=sim_check,
+                plusargs=[script, '+ack_check', f'+latency_lines={1 << NMI_LINE:x}',
+                          f'+latency_max={LIMIT}', '+irq_wait_max=3000'])
