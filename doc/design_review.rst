@@ -30,7 +30,7 @@ now run against that rule.
      - The DMA streams narrow writes to the bank that the branch packet and two delay packets load from, so each scalar access waits 3 cycles and entry reaches 18 to 21 cycles. A 128-bit DMA beat into a 256-bit ITCM line was itself a read-modify-write.
      - high
      - The ITCM is built from 128-bit columns, the small build's DMA writes per-bank words, a scalar bank wait is bounded at 3 cycles, and the handler's first line is fetched into a side buffer at prioritization.
-     - ``irq_latency`` (narrow DMA writes into the bank of the delay packets' loads); both bounds are asserted in every test, stressed by ``dv/unit/dtcm`` and proved by induction with ``make formal`` at two and four banks, under full and under any core load
+     - ``irq_latency`` (narrow DMA writes into the bank of the delay packets' loads); both bounds are asserted in every test, stressed by ``dv/unit/dtcm`` and proved by induction with ``make formal`` at two and four banks, under full and under any core load. The same waits in the delay packets of a RETE that re-arms a branch and of the re-armed branch (``irq_rearm_dma_latency``) take entry to 19 cycles, which is listed as a known issue
    * - 3
      - ``nmi_i`` stays high past entry, so the NMI is taken again, NRP is overwritten and the handler livelocks. An NMI inside an irq handler copies GIE=0 over the saved enable, so the program resumes with interrupts off.
      - high
