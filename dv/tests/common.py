@@ -173,6 +173,17 @@ def counting_handler(prog, params, irq=1):
     prog.at(here)
 
 
+def nmi_counter(prog):
+    """NMI handler in vector entry 0 that counts its entries in r21 and returns, so that its
+    first packet commits in its first cycle in EX1."""
+    here = prog.addr
+    prog.at(0)
+    emit(prog, isa.addi(21, 21, 1))
+    emit(prog, isa.retn())
+    nops(prog, 3)
+    prog.at(here)
+
+
 def bank_layout(params):
     """Bytes per bank word, and the distance between two rows of one bank."""
     width = params['dtcm_bank_w'] // 8

@@ -1,7 +1,7 @@
 from dv.model import isa
-from dv.tests.common import EXC_ENTRY, NMI_LINE, Case, const, delay_fault, emit, \
-    fault_log_check, fault_operands, finish, irq_script, log_events, nops, pin_cycles, program, \
-    sim_lines, vector_entry
+from dv.tests.common import EXC_ENTRY, NMI_LINE, Case, bank_layout, const, delay_fault, emit, \
+    fault_log_check, fault_operands, finish, irq_script, log_events, nmi_counter, nops, \
+    pin_cycles, program, sim_lines, vector_entry
 
 LOG = 0x3000
 FAR = 0x2000     # targets, past the lines that fetch holds after the re-arm
@@ -35,16 +35,9 @@ def loading_handler(prog, params):
 
 def build(params):
     prog = program(params)
-    width = params['dtcm_bank_w'] // 8
-    row = width * params['dtcm_banks']
+    width, row = bank_layout(params)
 
-    # The NMI handler's first packet commits in its first cycle in EX1.
-    here = prog.addr
-    prog.at(0)
-    emit(prog, isa.addi(21, 21, 1))
-    emit(prog, isa.retn())
-    nops(prog, 3)
-    prog.at(here)
+    nmi_counter(prog)
 
     loading_handler(prog, params)
     const(prog, 22, LOAD_BASE + BANK * width)

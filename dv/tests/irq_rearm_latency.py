@@ -1,6 +1,6 @@
 from dv.model import isa
 from dv.tests.common import NMI_LINE, Case, emit, fault_operands, finish, irq_script, log_events, \
-    nops, pin_cycles, program, retrying_handler, sim_lines
+    nmi_counter, nops, pin_cycles, program, retrying_handler, sim_lines
 
 LOG = 0x3000
 FAR = 0x2000     # targets, past the lines that fetch holds after the re-arm
@@ -12,13 +12,7 @@ RETE_AT = 40     # RETE of retrying_handler, in bytes from its start
 def build(params):
     prog = program(params)
 
-    # The NMI handler's first packet commits in its first cycle in EX1.
-    here = prog.addr
-    prog.at(0)
-    emit(prog, isa.addi(21, 21, 1))
-    emit(prog, isa.retn())
-    nops(prog, 3)
-    prog.at(here)
+    nmi_counter(prog)
 
     retrying_handler(prog, params)
     emit(prog, isa.movk(18, LOG))
