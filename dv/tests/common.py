@@ -112,9 +112,10 @@ def logging_handler(prog, params, registers, log_reg=18, resume_reg=29):
     prog.at(here)
 
 
-def retrying_handler(prog, params, log_reg=18):
+def retrying_handler(prog, params, log_reg=18, rete_delay=()):
     """Exception handler that logs ECAUSE, EBD, EBT and EPC through log_reg, clears the cause
-    (aligns r12 and clears p3) and returns to the faulting packet with RETE."""
+    (aligns r12 and clears p3) and returns to the faulting packet with RETE at label
+    exception_return. rete_delay gives the ops of its first delay packets, NOPs the rest."""
     vector_entry(prog, params, EXC_ENTRY, 'exception_handler')
     here = prog.addr
     prog.at(0x800)
@@ -124,8 +125,11 @@ def retrying_handler(prog, params, log_reg=18):
         emit(prog, isa.st(26, log_reg, 1, pi=True))
     emit(prog, isa.andi(12, 12, -4))
     emit(prog, isa.cmpi(3, 0, 0, 'ne'))
+    prog.label('exception_return')
     emit(prog, isa.rete())
-    nops(prog, 3)
+    for ops in rete_delay:
+        emit(prog, *ops)
+    nops(prog, 3 - len(rete_delay))
     prog.at(here)
 
 

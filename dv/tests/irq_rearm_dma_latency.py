@@ -1,7 +1,7 @@
 from dv.model import isa
-from dv.tests.common import EXC_ENTRY, NMI_LINE, Case, bank_layout, const, delay_fault, emit, \
-    fault_log_check, fault_operands, finish, irq_script, log_events, nmi_counter, nops, \
-    pin_cycles, program, sim_lines, vector_entry
+from dv.tests.common import NMI_LINE, Case, bank_layout, const, delay_fault, emit, fault_log_check, \
+    fault_operands, finish, irq_script, log_events, nmi_counter, nops, pin_cycles, program, \
+    retrying_handler, sim_lines
 
 LOG = 0x3000
 FAR = 0x2000     # targets, past the lines that fetch holds after the re-arm
@@ -13,33 +13,14 @@ STREAM_BASE = 0x6000
 MISALIGNED, COLLISION = 3, 2
 
 
-def loading_handler(prog, params):
-    """retrying_handler with loads from the streamed bank in the first two delay packets of RETE."""
-    vector_entry(prog, params, EXC_ENTRY, 'exception_handler')
-    here = prog.addr
-    prog.at(0x800)
-    prog.label('exception_handler')
-    for register in ('ecause', 'ebd', 'ebt', 'epc'):
-        if register == 'epc':
-            prog.label('raise')
-        emit(prog, isa.mvc_from(26, register))
-        emit(prog, isa.st(26, 18, 1, pi=True))
-    emit(prog, isa.andi(12, 12, -4))
-    emit(prog, isa.cmpi(3, 0, 0, 'ne'))
-    emit(prog, isa.rete())
-    emit(prog, isa.ld(24, 22, 0))
-    emit(prog, isa.ld(25, 23, 0))
-    nops(prog, 1)
-    prog.at(here)
-
-
 def build(params):
     prog = program(params)
     width, row = bank_layout(params)
 
     nmi_counter(prog)
 
-    loading_handler(prog, params)
+    # The first two delay packets of RETE load from the streamed bank.
+    retrying_handler(prog, params, rete_delay=[[isa.ld(24, 22, 0)], [isa.ld(25, 23, 0)]])
     const(prog, 22, LOAD_BASE + BANK * width)
     const(prog, 23, LOAD_BASE + BANK * width + row)
     emit(prog, isa.movk(18, LOG))
@@ -88,7 +69,7 @@ def build(params):
     # Each return raises the NMI a cycle later than the one before, from the
     # commit four packets ahead of the RETE.
     labels = prog.labels
-    script = irq_script((labels['raise'], 0, NMI_LINE, 0, DELAYS - 1, 0, 0))
+    script = irq_script((labels['exception_return'] - 16, 0, NMI_LINE, 0, DELAYS - 1, 0, 0))
     stream = f'+dma_stream={STREAM_BASE + BANK * width:x}:0:16'
     loaded = {labels[f'{name}_target'] for slot, name in far if slot == 1}
 

@@ -6,7 +6,6 @@ LOG = 0x3000
 FAR = 0x2000     # targets, past the lines that fetch holds after the re-arm
 LIMIT = 16
 DELAYS = 6
-RETE_AT = 40     # RETE of retrying_handler, in bytes from its start
 
 
 def build(params):
@@ -43,8 +42,7 @@ def build(params):
     # Each return raises the NMI a cycle later than the one before, from the
     # commit two packets ahead of the RETE.
     labels = prog.labels
-    script = irq_script((labels['exception_handler'] + RETE_AT - 8, 0, NMI_LINE, 0, DELAYS - 1,
-                         0, 0))
+    script = irq_script((labels['exception_return'] - 8, 0, NMI_LINE, 0, DELAYS - 1, 0, 0))
     targets = {labels[f'{name}_target'] for name in names}
 
     def sim_check(case_dir, result, params):

@@ -150,10 +150,7 @@ def timed_returns(params, rearm):
         raise ValueError('backward targets run into the returns')
 
     labels = prog.labels
-    words = prog.words()
-    handler_return = next(address for address in sorted(words)
-                          if address >= labels['exception_handler']
-                          and words[address] == isa.rete())
+    handler_return = labels['exception_return']
 
     def log_check(dtcm, params):
         logged = []
