@@ -199,6 +199,14 @@ def strided_size(params):
     return 0 if params['vlen'] == 128 else 2
 
 
+def label_address(prog, register, label, bias=0):
+    """register = the ITCM address of label plus bias. MOVK sign-extends, so MVKH clears the
+    upper half of addresses at 0x8000 and above."""
+    emit(prog, isa.Ref(lambda address, labels: isa.movk(register, labels[label] + bias),
+                       f'movk {label}'))
+    emit(prog, isa.mvkh(register, 0))
+
+
 def expect_fault(prog, packet_ops, label, resume_reg=29):
     """Points resume_reg past a packet that must raise an exception, then emits it."""
     const_resume = isa.Ref(lambda address, labels: isa.movk(resume_reg, labels[label]),

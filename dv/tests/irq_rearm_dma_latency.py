@@ -1,7 +1,7 @@
 from dv.model import isa
-from dv.tests.common import NMI_LINE, Case, bank_layout, const, delay_fault, emit, fault_log_check, \
-    fault_operands, finish, irq_script, log_events, nmi_counter, nops, pin_cycles, program, \
-    retrying_handler, sim_lines
+from dv.tests.common import NMI_LINE, Case, bank_layout, const, delay_fault, emit, \
+    fault_log_check, fault_operands, finish, irq_script, log_events, nmi_counter, nops, \
+    pin_cycles, program, retrying_handler, sim_lines
 
 LOG = 0x3000
 FAR = 0x2000     # targets, past the lines that fetch holds after the re-arm

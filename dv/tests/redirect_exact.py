@@ -1,5 +1,5 @@
 from dv.model import isa
-from dv.tests.common import Case, align, const, emit, finish, line_bytes, nops, \
+from dv.tests.common import Case, align, const, emit, finish, label_address, line_bytes, nops, \
     program, trace, wide_packet
 
 VECTOR_BASE = 0x5000
@@ -41,14 +41,9 @@ def build(params):
                 for size in sizes:
                     name = f'{kind}_{direction}_{offset}_{size}'
                     goal = f'{name}_target'
-                    # MOVK sign-extends, so MVKH clears the upper half of targets
-                    # at 0x8000 and above.
                     if kind in ('br', 'br_new'):
                         register, bias = (16, 0) if kind == 'br' else (17, -4)
-                        emit(prog, isa.Ref(lambda address, labels, goal=goal, register=register,
-                                           bias=bias: isa.movk(register, labels[goal] + bias),
-                                           f'movk {goal}'))
-                        emit(prog, isa.mvkh(register, 0))
+                        label_address(prog, register, goal, bias)
                     for _ in range(4):
                         emit(prog, isa.addi(5, 5, 1))
                     prog.label(name)

@@ -1,6 +1,6 @@
 from dv.model import isa
 from dv.tests.common import Case, align, const, emit, expect_words, fault_operands, finish, \
-    line_bytes, nops, program, retrying_handler, trace, wide_packet
+    label_address, line_bytes, nops, program, retrying_handler, trace, wide_packet
 
 VECTOR_BASE = 0x5000
 LOG = 0x3000
@@ -38,12 +38,6 @@ def timed_returns(params, rearm):
     emit(prog, isa.movk(19, 0))
     emit(prog, isa.mvc_to('ebd', 19))
 
-    def target_address(register, goal):
-        # MOVK sign-extends, so MVKH clears the upper half of targets at 0x8000 and above
-        emit(prog, isa.Ref(lambda address, labels, goal=goal, register=register:
-                           isa.movk(register, labels[goal]), f'movk {goal}'))
-        emit(prog, isa.mvkh(register, 0))
-
     returns = []   # (return label, target label)
     faults = []    # case labels
     rearms = []    # (case label, owed packets)
@@ -61,7 +55,7 @@ def timed_returns(params, rearm):
                     for size in (1, ops):
                         name = f'{kind}_{direction}_{offset}_{size}'
                         goal = f'{name}_target'
-                        target_address(16, goal)
+                        label_address(prog, 16, goal)
                         emit(prog, isa.mvc_to(SAVED[kind], 16))
                         for _ in range(4):
                             emit(prog, isa.addi(5, 5, 1))
@@ -103,7 +97,7 @@ def timed_returns(params, rearm):
                     goal = f'{name}_target'
                     fault_operands(prog)
                     if kind == 'br':
-                        target_address(16, goal)
+                        label_address(prog, 16, goal)
                     for _ in range(4):
                         emit(prog, isa.addi(5, 5, 1))
                     while (prog.addr + 4 * position) % line != 4 * offset:
