@@ -119,18 +119,27 @@ def retrying_handler(prog, params, log_reg=18, rete_delay=()):
     vector_entry(prog, params, EXC_ENTRY, 'exception_handler')
     here = prog.addr
     prog.at(0x800)
-    prog.label('exception_handler')
+    retrying_code(prog, 'exception', log_reg, rete_delay=rete_delay)
+    prog.at(here)
+
+
+def retrying_code(prog, name, log_reg=18, rete_ops=(), rete_delay=(), pad=0):
+    """The code of retrying_handler at the current address, with labels name_handler,
+    name_clear (the first packet after the log) and name_return (the RETE). rete_ops join
+    the RETE packet, and pad NOP packets go between the clearing packets and the RETE."""
+    prog.label(f'{name}_handler')
     for register in ('ecause', 'ebd', 'ebt', 'epc'):
         emit(prog, isa.mvc_from(26, register))
         emit(prog, isa.st(26, log_reg, 1, pi=True))
+    prog.label(f'{name}_clear')
     emit(prog, isa.andi(12, 12, -4))
     emit(prog, isa.cmpi(3, 0, 0, 'ne'))
-    prog.label('exception_return')
-    emit(prog, isa.rete())
+    nops(prog, pad)
+    prog.label(f'{name}_return')
+    emit(prog, isa.rete(), *rete_ops)
     for ops in rete_delay:
         emit(prog, *ops)
     nops(prog, 3 - len(rete_delay))
-    prog.at(here)
 
 
 def fault_operands(prog):
@@ -184,6 +193,21 @@ def nmi_counter(prog):
     prog.at(0)
     emit(prog, isa.addi(21, 21, 1))
     emit(prog, isa.retn())
+    nops(prog, 3)
+    prog.at(here)
+
+
+def irq_counter(prog, params, irq=0):
+    """Handler of irq in its own vector entry that counts its entries in r20 and returns. It
+    runs on into the entry after it. Its first packet is a NOP, so that on four-slot lines
+    the entry of irq 0 can share that word with the last delay packet of nmi_counter."""
+    here = prog.addr
+    entry = (irq + 1) * line_bytes(params)
+    if prog.ops.get(entry) != packet([isa.nop()])[0]:
+        emit(prog.at(entry), isa.nop())
+    prog.at(entry + 4)
+    emit(prog, isa.addi(20, 20, 1))
+    emit(prog, isa.reti())
     nops(prog, 3)
     prog.at(here)
 
@@ -369,10 +393,11 @@ def sim_lines(case_dir, prefix):
     return [line for line in text.splitlines() if line.startswith(prefix)]
 
 
-def fixed_write_windows(case_dir):
-    """(first cycle, last cycle, beats) of every run of FIXED ITCM writes, in order."""
+def fixed_write_windows(case_dir, memory='ITCM'):
+    """(first cycle, last cycle, beats) of every run of FIXED writes to memory (ITCM or
+    DTCM), in order."""
     windows = []
-    for line in sim_lines(case_dir, 'tb control: ITCM FIXED writes'):
+    for line in sim_lines(case_dir, f'tb control: {memory} FIXED writes'):
         fields = line.split()
         windows.append((int(fields[9]), int(fields[11].rstrip(',')), int(fields[12])))
     return windows
