@@ -309,6 +309,27 @@ faults in each delay position, near and far targets, and loads in the first
 two delay packets of RETE and in the re-armed second delay packet from a DTCM
 bank that the DMA streams into.
 
+``irq_rearm_shadow_loads`` fills every shadow position that may hold a scalar
+load or store, all on one DTCM bank. A misaligned access in delay packet 1 or
+2 of a B faults, so RETE re-arms the B with EBD 3 or 2, and the re-armed
+packets in positions 1 and 2 hold loads or stores, the faulting access among
+them. Delay packets 1 and 2 of the RETE hold loads or stores as well, and two
+variants add a load to the RETE packet. NOPs ahead of the RETE let the pin rise
+at a fixed offset from the RETE's commit, from 8 cycles before it to 2 after,
+one offset per return. Every offset runs with the NMI and with irq 0, with the
+DMA idle and under FIXED bursts of 16 word or halfword beats to another row of
+the bank. The bursts start at the B and end before the next return. Because
+GIE is clear in the handler, an irq is counted from the cycle after the RETE
+commits.
+
+Every entry must reach the handler within 16 cycles, and each variant must
+have an entry taken at the re-armed target. The faulting packet must enter EX1
+4 cycles after the RETE, or in the cycle after the RETE's last delay packet
+when bank waits hold that packet longer. The owed packets and the far target
+must follow, and no AXI access may be made. The model checks the loaded
+values, and the test writes the worst entry of each variant to
+``entries.txt`` in the run's folder.
+
 A test can name the rule violations that the
 model must flag (``loop_ls_move`` names a move to LS 3 packets before the
 end), and any other flag fails it.
