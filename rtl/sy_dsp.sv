@@ -316,6 +316,8 @@ module sy_dsp
   logic [     XLEN-1:0] irp;
   logic [     XLEN-1:0] nrp;
   logic [     XLEN-1:0] epc;
+  logic [          1:0] ebd;
+  logic [     XLEN-1:0] ebt;
   logic [          1:0] br_count;
   logic [   FREE_W-1:0] vq_free;
   logic                 vq_empty;
@@ -348,6 +350,8 @@ module sy_dsp
       .irp_i       (irp),
       .nrp_i       (nrp),
       .epc_i       (epc),
+      .ebd_i       (ebd),
+      .ebt_i       (ebt),
       .creg_raddr_o(creg_raddr),
       .creg_rdata_i(creg_rdata),
       .vq_free_i   (vq_free),
@@ -524,6 +528,8 @@ module sy_dsp
       .irp_o           (irp),
       .nrp_o           (nrp),
       .epc_o           (epc),
+      .ebd_o           (ebd),
+      .ebt_o           (ebt),
       .loop_state_o    (loop_state),
       .commit_o        (commit),
       .others_ok_o     (others_ok),

@@ -52,6 +52,8 @@ module sy_ctrl
     output logic [XLEN-1:0] irp_o,
     output logic [XLEN-1:0] nrp_o,
     output logic [XLEN-1:0] epc_o,
+    output logic [1:0] ebd_o,
+    output logic [XLEN-1:0] ebt_o,
     output loop_state_t loop_state_o,
     // decisions
     output logic commit_o,
@@ -98,11 +100,6 @@ module sy_ctrl
   logic        [  2*XLEN-1:0] cycle_q;
   logic        [    XLEN-1:0] cychi_q;
   exc_cause_e                 exc_cause_q;
-
-  logic                       rearm_q;
-  logic        [    XLEN-1:0] rearm_pc_q;
-  logic        [         1:0] rearm_count_q;
-  logic        [    XLEN-1:0] rearm_target_q;
 
   // MOVES INTO CONTROL REGISTERS
   logic                       creg_we;
@@ -191,7 +188,6 @@ module sy_ctrl
   logic boundary;
   logic entry_hold;
   logic vec_hold;
-  logic rearm_go;
   logic halt_req;
   logic halt_take;
   logic exc_take;
@@ -203,14 +199,13 @@ module sy_ctrl
 
   assign running = (state_q == ST_RUN) || (state_q == ST_STEP);
   assign boundary = running && ex_valid && (ex_pkt_i.dly == '0) && (br_count_i == '0) &&
-      !sls_axi_busy_i && !rearm_q;
+      !sls_axi_busy_i;
   assign entry_hold = entry_wait_q && !sls_idle_i;
   assign vec_hold = has_vec_i && vq_full_i;
 
-  assign rearm_go = running && rearm_q && (br_count_i == '0);
   assign halt_req = ((state_q == ST_RUN) && !run_i) || ((state_q == ST_STEP) && stepped_q);
   assign halt_take = halt_req && boundary;
-  assign exc_take = running && exc_any && !entry_hold && !halt_take && !rearm_go;
+  assign exc_take = running && exc_any && !entry_hold && !halt_take;
   assign double_fault = exc_take && csr_q[CSR_EXCACT];
   assign take_cause = double_fault ? EXC_DOUBLE : exc_cause;
 
@@ -228,14 +223,14 @@ module sy_ctrl
     end
   end
 
-  assign irq_due = (state_q == ST_RUN) && run_i && best_valid && boundary && !exc_any && !rearm_go;
+  assign irq_due = (state_q == ST_RUN) && run_i && best_valid && boundary && !exc_any;
   assign irq_take = irq_due && vec_ready_i && vec_ready_q;
 
   assign commit = running && ex_valid && !exc_any && !vec_hold && !ctl_hold_i && !sls_hold_i &&
-      !entry_hold && !halt_take && !irq_due && !rearm_go;
+      !entry_hold && !halt_take && !irq_due;
 
   assign others_ok_o = running && ex_valid && !packet_fault && !vec_hold &&
-      !ctl_hold_i && !entry_hold && !halt_take && !irq_due && !rearm_go;
+      !ctl_hold_i && !entry_hold && !halt_take && !irq_due;
   assign commit_o = commit;
 
   // HANDLER LINE REQUEST
@@ -264,11 +259,6 @@ module sy_ctrl
     end else if (resume || step_start) begin
       redirect_o.valid = 1'b1;
       redirect_o.pc = pc_q;
-    end else if (rearm_go) begin
-      redirect_o.valid = 1'b1;
-      redirect_o.pc = rearm_pc_q;
-      redirect_o.br_pending = rearm_count_q;
-      redirect_o.br_target = rearm_target_q;
     end else if (halt_take || double_fault) begin
       redirect_o.valid = 1'b1;
       redirect_o.pc = ex_pkt_i.pc;
@@ -364,10 +354,6 @@ module sy_ctrl
       eaddr_q <= '0;
       ebt_q <= '0;
       ebd_q <= '0;
-      rearm_q <= 1'b0;
-      rearm_pc_q <= '0;
-      rearm_count_q <= '0;
-      rearm_target_q <= '0;
       exc_cause_q <= EXC_NONE;
     end else begin
       // moves into control registers
@@ -398,16 +384,6 @@ module sy_ctrl
       if (ret_exc) begin
         csr_q[CSR_GIE] <= csr_q[CSR_EPGIE];
         csr_q[CSR_EXCACT] <= 1'b0;
-      end
-
-      // RETE re-arms a branch that an exception interrupted in its shadow
-      if (ret_exc && (ebd_q != '0)) begin
-        rearm_q <= 1'b1;
-        rearm_pc_q <= {epc_q[XLEN-1:2], 2'b00};
-        rearm_count_q <= ebd_q;
-        rearm_target_q <= ebt_q;
-      end else if (redirect_o.valid) begin
-        rearm_q <= 1'b0;
       end
 
       // exception entry
@@ -522,6 +498,8 @@ module sy_ctrl
   assign irp_o = irp_q;
   assign nrp_o = nrp_q;
   assign epc_o = epc_q;
+  assign ebd_o = ebd_q;
+  assign ebt_o = ebt_q;
 
   // STATUS PINS
   // The pins are registered and follow the take by one cycle, because the take
@@ -569,7 +547,6 @@ module sy_ctrl
   `SY_COVER(overflow_beside_fault, exc_take && ex_pkt_i.ovf && exc_cause != EXC_LOOP_OVF)
   `SY_ASSERT_KNOWN(redirect_known, redirect_o.valid)
   `SY_COVER(nmi_taken, irq_take && best_nmi)
-  `SY_COVER(rearm_taken, rearm_go)
   `SY_COVER(double_fault_taken, double_fault)
 `endif
 

@@ -399,11 +399,32 @@ module sy_fetch_pa
 
   assign eff_left = branch_commit ? remaining : branch_left_q;
 
+  // RE-ARMED BRANCH
+  // A RETE with EBD set re-arms the branch that its exception cut short. The
+  // packets from its target on are that branch's last EBD delay packets, so
+  // the count and target of that branch take over when the RETE lands. The
+  // target joins the branch target a cycle later, which keeps the emit
+  // decision off its 32 bits. It is fetched once the packet in PA is the
+  // last owed one, or the last but one, with their lines in the fetch
+  // buffer, from a register a cycle later to keep the lookup off the fetch
+  // port.
+  logic [     1:0] owed_q;  // owed packets of a RETE that has yet to land
+  logic [XLEN-1:0] owed_to_q;
+  logic [     1:0] owed;
+  logic            owed_land;
+  logic            owed_now_q;  // the RETE landed in the last cycle
+  logic            owed_wait_q;  // the re-armed target is still to be fetched
+  logic            owed_fetch_q;
+
+  assign owed = branch_commit ? commit_i.br_owed : owed_q;
+
   always_comb begin
     if (branch_commit) begin
       eff_target = commit_i.br_target;
     end else if (late_q) begin
       eff_target = br_target_i;
+    end else if (owed_now_q) begin
+      eff_target = owed_to_q;
     end else begin
       eff_target = branch_target_q;
     end
@@ -416,6 +437,38 @@ module sy_fetch_pa
     end else begin
       late_q    <= late_commit && !redirect_i.valid;
       late_pc_q <= late_commit && !redirect_i.valid && remaining == 2'd0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q       <= '0;
+      owed_to_q    <= '0;
+      owed_now_q   <= 1'b0;
+      owed_wait_q  <= 1'b0;
+      owed_fetch_q <= 1'b0;
+    end else if (redirect_i.valid) begin
+      owed_q       <= '0;
+      owed_now_q   <= 1'b0;
+      owed_wait_q  <= 1'b0;
+      owed_fetch_q <= 1'b0;
+    end else begin
+      if (branch_commit) begin
+        owed_to_q <= commit_i.br_owed_to;
+      end
+      if (owed_land) begin
+        owed_q <= '0;
+      end else if (branch_commit) begin
+        owed_q <= commit_i.br_owed;
+      end
+      owed_now_q <= owed_land;
+      owed_fetch_q <= owed_wait_q && !owed_fetch_q && fifo_ok &&
+                      (branch_left_q == 2'd1 || (branch_left_q == 2'd2 && delay_lines_ok));
+      if (owed_land) begin
+        owed_wait_q <= 1'b1;
+      end else if (owed_fetch_q || landed) begin
+        owed_wait_q <= 1'b0;
+      end
     end
   end
 
@@ -495,6 +548,7 @@ module sy_fetch_pa
   assign landed = !redirect_i.valid &&
                   (emit ? eff_left == 2'd1 :
                           late_pc_q || (branch_commit && !commit_i.br_late && remaining == 2'd0));
+  assign owed_land = landed && owed != 2'd0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -526,13 +580,22 @@ module sy_fetch_pa
   assign rest_wait = rest_wait_i &&
                      (pc_line == wait_line_i || pc_line == wait_line_i + LINE_AW'(1));
   assign resteer_d = run_i && !resteer_q && !redirect_i.valid && !branch_commit && !late_pc_q &&
+                     !owed_fetch_q &&
                      !lb_hit && !rest_wait && (miss_first || miss_next);
   assign resteer_o = resteer_q;
   assign resteer_line_o = pc_line;
   assign target_fetch_o = !redirect_i.valid &&
-                          ((branch_commit && !commit_i.br_late && !target_in_body_q) || late_q);
-  assign target_line_o = late_q ? br_target_i[LINE_SHIFT+:LINE_AW] :
-                                  commit_i.br_target[LINE_SHIFT+:LINE_AW];
+                          ((branch_commit && !commit_i.br_late && !target_in_body_q) || late_q ||
+                           owed_fetch_q);
+  always_comb begin
+    if (late_q) begin
+      target_line_o = br_target_i[LINE_SHIFT+:LINE_AW];
+    end else if (owed_fetch_q) begin
+      target_line_o = branch_target_q[LINE_SHIFT+:LINE_AW];
+    end else begin
+      target_line_o = commit_i.br_target[LINE_SHIFT+:LINE_AW];
+    end
+  end
   assign landed_o = landed_q;
 
   // SEQUENCE, PC AND BRANCH STATE
@@ -552,16 +615,10 @@ module sy_fetch_pa
       end
 
       if (redirect_i.valid) begin
-        pc_q            <= restart_pc;
-        seq_q           <= seq_base + SEQ_W'(redirect_i.vec);
-        branch_left_q   <= redirect_i.vec ? 2'd0 : redirect_i.br_pending;
-        branch_target_q <= redirect_i.br_target;
-        if (redirect_i.vec) begin
-          dly_q <= vec_branch_i ? 2'd1 : 2'd0;
-        end else begin
-          dly_q <= (redirect_i.br_pending == 2'd0) ? 2'd0 :
-                   2'(BR_DELAY) - redirect_i.br_pending + 2'd1;
-        end
+        pc_q          <= restart_pc;
+        seq_q         <= seq_base + SEQ_W'(redirect_i.vec);
+        branch_left_q <= '0;
+        dly_q         <= (redirect_i.vec && vec_branch_i) ? 2'd1 : 2'd0;
       end else begin
         branch_target_q <= eff_target;
         if (emit) begin
@@ -582,6 +639,10 @@ module sy_fetch_pa
           end else if (late_pc_q) begin
             pc_q <= br_target_i & PC_MASK;
           end
+        end
+        if (owed_land) begin
+          branch_left_q <= owed;
+          dly_q         <= 2'(BR_DELAY + 1) - owed;
         end
       end
     end
@@ -628,6 +689,8 @@ module sy_fetch_pa
   `SY_ASSERT(capture_slot_legal, capture |-> slot_free)
   `SY_ASSERT(overflow_raised, emit && overflow |-> pkt_new.ovf)
   `SY_ASSERT_NEVER(refetch_with_emit, emit && resteer_d)
+  `SY_ASSERT_NEVER(owed_fetch_beside_branch, owed_fetch_q && (branch_commit || late_q))
+  `SY_COVER(owed_target_fetched, owed_fetch_q && !redirect_i.valid)
   `SY_COVER(landing_on_target, landed && !emit)
   `SY_COVER(one_packet_body_repeat, emit && back && back_pc == pc_q ##1 emit && lb_hit)
   `SY_COVER(back_edge_from_buffer, emit && back ##1 emit && lb_hit)

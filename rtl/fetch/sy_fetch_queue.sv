@@ -98,14 +98,10 @@ module sy_fetch_queue
 
   // RESUME ADDRESS
   // Handler entry judges the loops against the packet it discards, because
-  // the return to that packet is a branch and reloads nothing. A re-armed
-  // branch lands at most three packets after the restart, so the loops are
-  // judged against its target.
+  // the return to that packet is a branch and reloads nothing.
   always_comb begin
     if (redirect_i.vec) begin
       resume_pc_o = issued_in_ex_q ? issued_pc_q : vec_next_pc_i;
-    end else if (redirect_i.br_pending != 2'd0) begin
-      resume_pc_o = redirect_i.br_target;
     end else begin
       resume_pc_o = redirect_i.pc;
     end

@@ -585,6 +585,8 @@ package sy_pkg;
     logic [XLEN-1:0]    br_target;
     logic               br_ret;      // the taken branch is a return
     logic               br_late;     // BR, its target follows a cycle later from a register
+    logic [1:0]         br_owed;     // delay packets a RETE owes the branch it re-arms (EBD)
+    logic [XLEN-1:0]    br_owed_to;  // target of that branch (EBT)
     logic               loop_set;    // loop setup committed (guard passed)
     logic               loop_drop;   // loop setup whose guard failed
     logic               loop_n;
@@ -609,8 +611,6 @@ package sy_pkg;
     logic [XLEN-1:0] pc;          // next packet to execute
     logic            vec;         // handler entry: the side-buffer packet goes to decode this cycle
     logic            halt;        // stop fetching until the next redirect
-    logic [1:0]      br_pending;  // delay packets still owed to a pending branch (exception return)
-    logic [XLEN-1:0] br_target;
   } redirect_t;
 
   // SCALAR MEMORY PORT INTO THE DTCM

@@ -23,6 +23,8 @@ module sy_branch
     input logic [XLEN-1:0] irp_i,
     input logic [XLEN-1:0] nrp_i,
     input logic [XLEN-1:0] epc_i,
+    input logic [1:0] ebd_i,
+    input logic [XLEN-1:0] ebt_i,
     output logic [CREG_AW-1:0] creg_raddr_o,
     input logic [XLEN-1:0] creg_rdata_i,
     // vector side status for SYNC and the branch commit rule
@@ -100,6 +102,8 @@ module sy_branch
     commit_o.br_target = early_target;
     commit_o.br_ret = commit_i && taken && (op_i.fn inside {CF_RETI, CF_RETN, CF_RETE});
     commit_o.br_late = commit_i && taken && (op_i.fn == CF_BR);
+    commit_o.br_owed = (op_i.fn == CF_RETE) ? ebd_i : '0;
+    commit_o.br_owed_to = ebt_i;
     commit_o.loop_set = commit_i && pass && is_loop;
     commit_o.loop_drop = commit_i && ex_valid_i && is_loop && !pass;
     commit_o.loop_n = op_i.loop_n;
@@ -128,20 +132,32 @@ module sy_branch
 
   // PENDING BRANCH
   // Counts the delay packets still owed in committed packets, so that an
-  // exception inside the shadow can save the branch in EBT and EBD.
-  logic [1:0] count_q;
+  // exception inside the shadow can save the branch in EBT and EBD. A RETE
+  // with EBD set hands over to the branch it re-arms once its own last delay
+  // packet commits, and a flush drops both.
+  logic [     1:0] count_q;
   logic [XLEN-1:0] target_q;
+  logic [     1:0] owed_q;
+  logic [XLEN-1:0] owed_to_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      count_q  <= '0;
-      target_q <= '0;
+      count_q   <= '0;
+      target_q  <= '0;
+      owed_q    <= '0;
+      owed_to_q <= '0;
     end else if (redirect_i.valid) begin
-      count_q  <= redirect_i.br_pending;
-      target_q <= redirect_i.br_target;
+      count_q <= '0;
+      owed_q  <= '0;
     end else if (commit_i && taken) begin
-      count_q  <= 2'(BR_DELAY);
-      target_q <= target;
+      count_q   <= 2'(BR_DELAY);
+      target_q  <= target;
+      owed_q    <= commit_o.br_owed;
+      owed_to_q <= commit_o.br_owed_to;
+    end else if (commit_i && count_q == 2'd1) begin
+      count_q  <= owed_q;
+      target_q <= owed_to_q;
+      owed_q   <= '0;
     end else if (commit_i && (count_q != '0)) begin
       count_q <= count_q - 2'd1;
     end
@@ -150,7 +166,7 @@ module sy_branch
   assign br_count_o  = count_q;
   assign br_target_o = target_q;
 
-  // The .new selection of ra happens outside, and a redirect only reloads the
+  // The .new selection of ra happens outside, and a redirect only clears the
   // pending branch here.
   logic unused_fields;
   assign unused_fields = ^{op_i.ra_new, op_i.ra_cand, redirect_i.pc, redirect_i.vec, redirect_i.halt};
@@ -162,6 +178,7 @@ module sy_branch
   `SY_ASSERT_NEVER(branch_without_room,
                    commit_i && is_branch && (vq_free_i < FREE_W'(BR_DELAY + 1)))
   `SY_ASSERT_KNOWN(hold_known, hold_o)
+  `SY_COVER(rearm_handed_over, commit_i && count_q == 2'd1 && owed_q != '0)
 `endif
 
 endmodule
