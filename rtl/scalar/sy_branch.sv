@@ -45,6 +45,10 @@ module sy_branch
 
   localparam logic [XLEN-1:0] ALIGN_MASK = ~XLEN'(OP_BYTES - 1);
 
+  if (VQ_DEPTH < 2 * BR_DELAY + 1) begin : g_bad_depth
+    $fatal(1, "sy_branch: the vector queue must hold a RETE and all delay packets it owes");
+  end
+
   // DECODE
   logic pass;
   logic is_branch;
@@ -77,13 +81,16 @@ module sy_branch
   // HOLDS
   // A branch packet waits, still pre-emptible, until its three delay packets
   // are in the front end and the queue can take them, so the shadow never
-  // stalls on fetch or on the queue.
-  logic branch_wait;
-  logic sync_wait;
-  logic sync_reg_wait;
-  logic sync_mem_wait;
+  // stalls on fetch or on the queue. A RETE also leaves room for the packets
+  // it owes the branch it re-arms, which are fetched after it commits.
+  logic              branch_wait;
+  logic [FREE_W-1:0] branch_room;
+  logic              sync_wait;
+  logic              sync_reg_wait;
+  logic              sync_mem_wait;
 
-  assign branch_wait = is_branch && !(dly_ok_i && (vq_free_i >= FREE_W'(BR_DELAY + 1)));
+  assign branch_room = FREE_W'(BR_DELAY + 1) + ((op_i.fn == CF_RETE) ? FREE_W'(ebd_i) : '0);
+  assign branch_wait = is_branch && !(dly_ok_i && (vq_free_i >= branch_room));
   assign sync_reg_wait = |(op_i.sync_mask & vreg_pend_i);
   assign sync_mem_wait = op_i.sync_mem && vmem_pend_i;
   assign sync_wait = pass && is_sync && (!vq_empty_i || sync_reg_wait || sync_mem_wait);
@@ -175,8 +182,7 @@ module sy_branch
 `ifndef SYNTHESIS
   `SY_ASSERT_NEVER(commit_while_held, commit_i && hold_o)
   `SY_ASSERT_NEVER(branch_inside_shadow, commit_i && taken && (count_q != '0))
-  `SY_ASSERT_NEVER(branch_without_room,
-                   commit_i && is_branch && (vq_free_i < FREE_W'(BR_DELAY + 1)))
+  `SY_ASSERT_NEVER(branch_without_room, commit_i && is_branch && (vq_free_i < branch_room))
   `SY_ASSERT_KNOWN(hold_known, hold_o)
   `SY_COVER(rearm_handed_over, commit_i && count_q == 2'd1 && owed_q != '0)
 `endif

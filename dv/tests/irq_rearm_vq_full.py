@@ -1,0 +1,94 @@
+from dv.model import isa
+from dv.tests.common import EXC_ENTRY, NMI_LINE, SCRATCH_V, Case, bank_layout, const, emit, \
+    fault_log_check, fault_operands, finish, irq_script, log_events, nmi_counter, nops, \
+    pin_cycles, program, sim_lines, strided_size, vector_entry
+
+LOG = 0x3000
+FAR = 0x2000
+STRIDED_BASE = 0x8000
+BANK = 3
+LIMIT = 16
+DELAYS = range(4)  # pin rises this many cycles after the RETE commits
+MISALIGNED = 3
+
+
+def build(params):
+    prog = program(params)
+    depth = params['vq_depth']
+    width, row = bank_layout(params)
+    size = strided_size(params)
+    fill = isa.vbcst(SCRATCH_V, 3, 'i32')
+
+    nmi_counter(prog)
+
+    # The handler leaves the vector queue with 4 free entries behind one-bank
+    # strided loads, each of which holds V1 for 16 or 32 cycles, one more in
+    # V1, and every packet of the RETE's shadow, the owed ones included, holds
+    # a vector op.
+    vector_entry(prog, params, EXC_ENTRY, 'exception_handler')
+    here = prog.addr
+    prog.at(0x800)
+    prog.label('exception_handler')
+    for register in ('ecause', 'ebd', 'ebt', 'epc'):
+        emit(prog, isa.mvc_from(26, register))
+        emit(prog, isa.st(26, 18, 1, pi=True))
+    emit(prog, isa.andi(12, 12, -4))
+    emit(prog, isa.cmpi(3, 0, 0, 'ne'))
+    for k in range(depth - 3):
+        emit(prog, isa.vlds(1 + k % 8, 10, 11, size))
+    prog.label('exception_return')
+    emit(prog, isa.rete())
+    for _ in range(3):
+        emit(prog, fill)
+    prog.at(here)
+
+    const(prog, 10, STRIDED_BASE + BANK * width)
+    const(prog, 11, row)
+    emit(prog, isa.movk(18, LOG))
+
+    # The first delay packet of each B misaligns, so RETE re-arms the B with
+    # all three delay packets owed.
+    names = []
+    for delay in DELAYS:
+        name = f'rearm_{delay}'
+        fault_operands(prog)
+        emit(prog, isa.b(f'{name}_target'))
+        prog.label(f'{name}_fault')
+        emit(prog, isa.ld(1, 12, 0), fill)
+        emit(prog, isa.addi(16, 16, 1), fill)
+        emit(prog, isa.addi(13, 13, 1), fill)
+        emit(prog, isa.addi(14, 14, 1))  # skipped
+        prog.label(f'{name}_back')
+        emit(prog, isa.sync(0x1FE, m=True))
+        names.append(name)
+    finish(prog)
+
+    prog.at(FAR)
+    for name in names:
+        prog.label(f'{name}_target')
+        emit(prog, isa.addi(15, 15, 1))
+        emit(prog, isa.b(f'{name}_back'))
+        nops(prog, 3)
+
+    labels = prog.labels
+    script = irq_script(*[(labels['exception_return'], count, NMI_LINE, delay, delay, 0, 0)
+                          for count, delay in enumerate(DELAYS, 1)])
+    targets = {labels[f'{name}_target'] for name in names}
+    expected = [(name, MISALIGNED, 3) for name in names]
+
+    def sim_check(case_dir, result, params):
+        problems = []
+        raised = len(pin_cycles(case_dir))
+        measured = len(sim_lines(case_dir, 'IRQ latency:'))
+        if raised != len(names) or measured != raised:
+            problems.append(f'{raised} NMIs raised and {measured} entries measured, '
+                            f'expected {len(names)} of each')
+        returns = {pc for _, _, pc in log_events(case_dir, 'I')}
+        if not targets & returns:
+            problems.append('no NMI was taken at a re-armed target')
+        return problems
+
+    return Case(prog, interrupts=True, check=fault_log_check(prog, LOG, expected),
+                sim_check=sim_check,
+                plusargs=[script, '+ack_check', f'+latency_lines={1 << NMI_LINE:x}',
+                          f'+latency_max={LIMIT}', '+irq_wait_max=3000'])
