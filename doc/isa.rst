@@ -687,7 +687,8 @@ EPGIE and clears GIE, sets exception active, and jumps to entry 17. If the
 faulting packet is a delay packet of a taken branch, EBT receives the branch
 target modulo ``ITCM_BYTES`` and EBD the number of delay packets still owed,
 counting the faulting one. RETE restores GIE from EPGIE, clears exception active, and, if EBD is
-non-zero, re-arms the branch so that it lands after EBD more packets. These
+non-zero, re-arms the branch so that it lands at EBT (bits 1:0 ignored, as for
+the returns) after EBD more packets. These
 packets are the branch's last EBD delay packets, with the rules of those
 positions, so a scalar load or store in the one in the third position is
 illegal. An exception while exception active is set is a double fault: the

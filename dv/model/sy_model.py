@@ -1046,7 +1046,7 @@ class Model:
                     self.unrecorded = True
                 self.branch = None
                 if rearm:
-                    self.branch = Branch(self._wrap(rearm[0]), rearm[1], serial=serial)
+                    self.branch = Branch(self._wrap(rearm[0] & ~3), rearm[1], serial=serial)
                     self.shadow_left = rearm[1] + 1
 
         if self.shadow_left:

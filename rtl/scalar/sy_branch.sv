@@ -110,7 +110,7 @@ module sy_branch
     commit_o.br_ret = commit_i && taken && (op_i.fn inside {CF_RETI, CF_RETN, CF_RETE});
     commit_o.br_late = commit_i && taken && (op_i.fn == CF_BR);
     commit_o.br_owed = (op_i.fn == CF_RETE) ? ebd_i : '0;
-    commit_o.br_owed_to = ebt_i;
+    commit_o.br_owed_to = ebt_i & ALIGN_MASK;
     commit_o.loop_set = commit_i && pass && is_loop;
     commit_o.loop_drop = commit_i && ex_valid_i && is_loop && !pass;
     commit_o.loop_n = op_i.loop_n;
