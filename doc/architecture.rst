@@ -198,6 +198,20 @@ interrupts. An AXI master access goes out only in a
 cycle in which its packet could otherwise commit, and from then on the packet
 is not pre-empted.
 
+A RETE with EBD set is a return to EPC like any other, and its commit bundle
+carries EBD and EBT. The packets from EPC on are the last EBD delay packets of
+the branch that RETE re-arms. ``sy_branch`` loads its pending count and
+target from EBD and EBT when the third delay packet of the RETE commits, and
+PA does the same when the RETE lands, so both mark the owed packets as delay
+packets and land on EBT after them. The RETE waits for EBD more free queue
+entries than a branch, because the owed packets may hold vector ops too.
+They are fetched after the commit, so unlike the delay packets of a branch
+they can also wait for the ITCM. PA requests the lines of EBT as a branch
+target once the last owed packet, or the last two, have their lines in the
+fetch buffer. With no waits a far EBT enters EX1 7 cycles after the RETE for
+EBD 1 and 2 and 8 cycles after it for EBD 3, after two empty EX1 cycles for
+EBD 1 and one otherwise. A near EBT follows the last owed packet directly.
+
 Fetch, loops and ITCM writes
 ----------------------------
 
@@ -405,6 +419,52 @@ through the shadow. ``irq_entry_timing`` checks the uncontended figures exactly,
 and ``irq_entry_contended`` checks the bound of 9 cycles while the DMA rewrites
 the vector table (``make test``), where it measured 6 to 7 cycles on the
 small, large and mid-span builds.
+
+A RETE that re-arms a branch with EBD 3 makes the longest shadow, its own
+three delay packets and three owed ones. A scalar load or store may sit in
+the RETE packet and in positions 1 and 2 of both groups, and each holds EX1
+for up to 3 cycles of bank wait (verification, DTCM grant bounds). A RETE
+still in EX1 when the level is prioritized is pre-empted, so with the pin
+first high in cycle 0 the latest one commits in cycle 1:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - No bank waits
+     - Worst bank waits
+   * - RETE commits, F0 requests the EPC lines
+     - 1
+     - 1
+   * - delay packets 1, 2 and 3 of the RETE commit
+     - 2, 3, 4
+     - 5, 9, 13
+   * - owed packets 1, 2 and 3 commit
+     - 5, 6, 7
+     - 14, 18, 22
+   * - EBT in EX1, take
+     - 9
+     - 23
+   * - handler's first packet in EX1
+     - 10
+     - 24
+
+The worst case is 8 cycles over the interface's bound. The DTCM cannot favour
+these accesses, because the DMA must be granted within 4 cycles. Partial DMA
+beats back to back then hold a bank for 2 cycles in every 4, and a partial
+scalar store needs 2 cycles as well, so four or five such stores in the
+shadow run past cycle 16 under any arbitration. ``irq_rearm_shadow_loads``
+measures up to 17 cycles on the small build and 18 on the large and mid-span
+builds.
+
+DMA writes into the ITCM delay the shadow through fetch instead. A RETE
+target that loses the ITCM in the commit cycle waits behind the vector-line
+read. With a merge cycle and a DMA grant ahead of each fetch, the EPC lines
+are granted by cycle 6, the next two lines of the owed packets by 9 and EBT
+by 12, so EBT reaches EX1 by cycle 16 and the handler by 17. Bank waits
+overlap the fetch waits, and the total stays within the 24 cycles above.
+``irq_rearm_itcm_dma`` measures up to 15 cycles on the small build and 17 on
+the large and mid-span builds. Both misses are listed as known issues.
 
 Trace signals
 -------------

@@ -220,8 +220,9 @@ the scalar pipe is quiescent, the vector queue is empty and the vector pipes
 are idle. ``run_i`` high again resumes at the PC, and ``halted_o`` falls within
 3 cycles after ``run_i`` rises on a halted core. A ``step_i`` pulse while
 halted runs one packet, or a branch packet with its three delay packets, and
-halts again. A step takes no interrupt, and one that is pending is taken once
-the core runs.
+halts again. A RETE that re-arms a branch also runs the EBD packets that it
+owes, since they are delay packets too. A step takes no interrupt, and one
+that is pending is taken once the core runs.
 A halt, after a step or on ``run_i`` low, is taken only at a boundary where an
 interrupt could be taken, so the empty EX1 cycle after a taken BR's third
 delay packet (Architecture, Commit) is never a stop point.

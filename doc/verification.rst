@@ -330,6 +330,20 @@ must follow, and no AXI access may be made. The model checks the loaded
 values, and the test writes the worst entry of each variant to
 ``entries.txt`` in the run's folder.
 
+``irq_rearm_itcm_dma`` re-arms a B with EBD 3, 2 and 1 whose faulting packet
+and owed packets fill whole lines from op 1, so that the owed packets span up
+to four lines, with a far target. The DMA writes single bytes of a spare ITCM
+word from each B until after the entry, and the NMI rises 0 to 15 cycles
+after the packet two ahead of the RETE commits. Every entry must reach the
+handler within 16 cycles. ``irq_rearm_vq_full`` leaves the vector queue with
+4 free entries behind one-bank strided loads when a RETE with EBD 3 commits,
+with a vector op in every delay and owed packet, and raises the NMI 0 to 3
+cycles after the RETE. The entry must stay within 16 cycles, which needs the
+RETE to wait for room for the owed packets. ``rearm_ebt_written`` moves
+``ITCM_BYTES`` plus the target plus 2 into EBT before the RETE, faults again
+in an owed packet, and checks that the branch lands on the target and that
+EBT is saved aligned and wrapped.
+
 A test can name the rule violations that the
 model must flag (``loop_ls_move`` names a move to LS 3 packets before the
 end), and any other flag fails it.
