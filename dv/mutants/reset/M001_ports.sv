@@ -45,6 +45,8 @@ module m001_ports
     output logic [     XLEN-1:0] irp_o,
     output logic [     XLEN-1:0] nrp_o,
     output logic [     XLEN-1:0] epc_o,
+    output logic [          1:0] ebd_o,
+    output logic [     XLEN-1:0] ebt_o,
     output loop_state_t          loop_state_o,
     output logic                 commit_o,
     output logic                 others_ok_o,
