@@ -23,6 +23,8 @@ module sy_branch
     input logic [XLEN-1:0] irp_i,
     input logic [XLEN-1:0] nrp_i,
     input logic [XLEN-1:0] epc_i,
+    input logic [1:0] ebd_i,
+    input logic [XLEN-1:0] ebt_i,
     output logic [CREG_AW-1:0] creg_raddr_o,
     input logic [XLEN-1:0] creg_rdata_i,
     // vector side status for SYNC and the branch commit rule
@@ -42,6 +44,10 @@ module sy_branch
 );
 
   localparam logic [XLEN-1:0] ALIGN_MASK = ~XLEN'(OP_BYTES - 1);
+
+  if (VQ_DEPTH < 2 * BR_DELAY + 1) begin : g_bad_depth
+    $fatal(1, "sy_branch: the vector queue must hold a RETE and all delay packets it owes");
+  end
 
   // DECODE
   logic pass;
@@ -75,13 +81,16 @@ module sy_branch
   // HOLDS
   // A branch packet waits, still pre-emptible, until its three delay packets
   // are in the front end and the queue can take them, so the shadow never
-  // stalls on fetch or on the queue.
-  logic branch_wait;
-  logic sync_wait;
-  logic sync_reg_wait;
-  logic sync_mem_wait;
+  // stalls on fetch or on the queue. A RETE also leaves room for the packets
+  // it owes the branch it re-arms, which are fetched after it commits.
+  logic              branch_wait;
+  logic [FREE_W-1:0] branch_room;
+  logic              sync_wait;
+  logic              sync_reg_wait;
+  logic              sync_mem_wait;
 
-  assign branch_wait = is_branch && !(dly_ok_i && (vq_free_i >= FREE_W'(BR_DELAY + 1)));
+  assign branch_room = FREE_W'(BR_DELAY + 1) + ((op_i.fn == CF_RETE) ? FREE_W'(ebd_i) : '0);
+  assign branch_wait = is_branch && !(dly_ok_i && (vq_free_i >= branch_room));
   assign sync_reg_wait = |(op_i.sync_mask & vreg_pend_i);
   assign sync_mem_wait = op_i.sync_mem && vmem_pend_i;
   assign sync_wait = pass && is_sync && (!vq_empty_i || sync_reg_wait || sync_mem_wait);
@@ -100,6 +109,8 @@ module sy_branch
     commit_o.br_target = early_target;
     commit_o.br_ret = commit_i && taken && (op_i.fn inside {CF_RETI, CF_RETN, CF_RETE});
     commit_o.br_late = commit_i && taken && (op_i.fn == CF_BR);
+    commit_o.br_owed = (op_i.fn == CF_RETE) ? ebd_i : '0;
+    commit_o.br_owed_to = ebt_i & ALIGN_MASK;
     commit_o.loop_set = commit_i && pass && is_loop;
     commit_o.loop_drop = commit_i && ex_valid_i && is_loop && !pass;
     commit_o.loop_n = op_i.loop_n;
@@ -128,20 +139,32 @@ module sy_branch
 
   // PENDING BRANCH
   // Counts the delay packets still owed in committed packets, so that an
-  // exception inside the shadow can save the branch in EBT and EBD.
-  logic [1:0] count_q;
+  // exception inside the shadow can save the branch in EBT and EBD. A RETE
+  // with EBD set hands over to the branch it re-arms once its own last delay
+  // packet commits, and a flush drops both.
+  logic [     1:0] count_q;
   logic [XLEN-1:0] target_q;
+  logic [     1:0] owed_q;
+  logic [XLEN-1:0] owed_to_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      count_q  <= '0;
-      target_q <= '0;
+      count_q   <= '0;
+      target_q  <= '0;
+      owed_q    <= '0;
+      owed_to_q <= '0;
     end else if (redirect_i.valid) begin
-      count_q  <= redirect_i.br_pending;
-      target_q <= redirect_i.br_target;
+      count_q <= '0;
+      owed_q  <= '0;
     end else if (commit_i && taken) begin
-      count_q  <= 2'(BR_DELAY);
-      target_q <= target;
+      count_q   <= 2'(BR_DELAY);
+      target_q  <= target;
+      owed_q    <= commit_o.br_owed;
+      owed_to_q <= commit_o.br_owed_to;
+    end else if (commit_i && count_q == 2'd1) begin
+      count_q  <= owed_q;
+      target_q <= owed_to_q;
+      owed_q   <= '0;
     end else if (commit_i && (count_q != '0)) begin
       count_q <= count_q - 2'd1;
     end
@@ -150,7 +173,7 @@ module sy_branch
   assign br_count_o  = count_q;
   assign br_target_o = target_q;
 
-  // The .new selection of ra happens outside, and a redirect only reloads the
+  // The .new selection of ra happens outside, and a redirect only clears the
   // pending branch here.
   logic unused_fields;
   assign unused_fields = ^{op_i.ra_new, op_i.ra_cand, redirect_i.pc, redirect_i.vec, redirect_i.halt};
@@ -159,9 +182,9 @@ module sy_branch
 `ifndef SYNTHESIS
   `SY_ASSERT_NEVER(commit_while_held, commit_i && hold_o)
   `SY_ASSERT_NEVER(branch_inside_shadow, commit_i && taken && (count_q != '0))
-  `SY_ASSERT_NEVER(branch_without_room,
-                   commit_i && is_branch && (vq_free_i < FREE_W'(BR_DELAY + 1)))
+  `SY_ASSERT_NEVER(branch_without_room, commit_i && is_branch && (vq_free_i < branch_room))
   `SY_ASSERT_KNOWN(hold_known, hold_o)
+  `SY_COVER(rearm_handed_over, commit_i && count_q == 2'd1 && owed_q != '0)
 `endif
 
 endmodule
