@@ -198,9 +198,9 @@ def nmi_counter(prog):
 
 
 def irq_counter(prog, params, irq=0):
-    """Handler of irq in its own vector entry that counts its entries in r20 and returns. It
-    runs on into the entry after it. Its first packet is a NOP, so that on four-slot lines
-    the entry of irq 0 can share that word with the last delay packet of nmi_counter."""
+    """Handler of irq in its own vector entry that counts its entries in r20 and returns. On
+    four-slot lines it runs on into the next entry. Its first packet is a NOP, so that the
+    entry of irq 0 can share that word with the last delay packet of nmi_counter."""
     here = prog.addr
     entry = (irq + 1) * line_bytes(params)
     if prog.ops.get(entry) != packet([isa.nop()])[0]:

@@ -237,7 +237,7 @@ def shadow_problems(case_dir, prog, params, cases):
         entered = events[shadow[3]][0]
         due = max(cycle + RETURN_EX1, events[shadow[2]][0] + 1)
         if entered != due:
-            late.append((entered - cycle, due - cycle, name))
+            late.append((entered - cycle, due - cycle, f'{name}, RETE in cycle {cycle}'))
         landed = events[shadow[-1]][0]
 
         # entry
@@ -265,7 +265,8 @@ def shadow_problems(case_dir, prog, params, cases):
         if before == target:
             at_target.add(variant)
         if entry > worst.get(variant, (-1,))[0]:
-            worst[variant] = (entry, offset, before, entered - cycle)
+            worst[variant] = (entry, offset, before, entered - cycle, raised, cycle,
+                              events[handler][0])
         if entry > LIMIT:
             slow.append((entry, name))
 
@@ -281,9 +282,9 @@ def shadow_problems(case_dir, prog, params, cases):
 
     # REPORT
     variants = sorted(worst)
-    report = [f'{variant}: worst entry {entry} cycles at offset {offset}, taken before '
-              f'{before:08x}, RETE target at +{ex1}'
-              for variant, (entry, offset, before, ex1) in
+    report = [f'{variant}: worst entry {entry} cycles at offset {offset} (pin {raised}, RETE '
+              f'{rete}, handler {reached}), taken before {before:08x}, RETE target at +{ex1}'
+              for variant, (entry, offset, before, ex1, raised, rete, reached) in
               ((variant, worst[variant]) for variant in variants)]
     (case_dir / 'entries.txt').write_text('\n'.join(report) + '\n')
     print(f'irq_rearm_shadow_loads {case_dir.parent.parent.name}: worst entry in cycles '
