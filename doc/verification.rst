@@ -546,7 +546,10 @@ bits, which a DMA beat fills, and ``ISSUE_W`` 8 is the large build's line of
 L and L+1), so the DMA and the fetch contend in every cycle in which both
 ask. The bounds are counted as for the DTCM, in consecutive cycles in which a
 requester asks and is not granted, and every task proves all three
-assertions.
+assertions. Every task also proves ``row_of_access`` in the RTL, which
+requires each enabled bank to take the row of the request it granted. The
+row select takes the fetch request last and may leave a bank that neither
+reads nor writes at any row, so only enabled banks are checked.
 
 .. list-table::
    :header-rows: 1

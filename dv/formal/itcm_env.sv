@@ -63,6 +63,7 @@ module sy_itcm_env
       .rst_ni       (rst_ni),
       .fetch_req_i  (fetch_req),
       .fetch_line_i (fetch_line),
+      .fetch_row_i  (fetch_line[LINE_AW-1:1] + (LINE_AW - 1)'(fetch_line[0])),
       .fetch_gnt_o  (fetch_gnt),
       .first_line_o (),
       .second_line_o(),

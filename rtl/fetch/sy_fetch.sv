@@ -164,6 +164,7 @@ module sy_fetch
   // late from the EX1 commit decision.
   logic               jump;
   logic [LINE_AW-1:0] jump_line;
+  logic [LINE_AW-2:0] jump_row;
   logic               target_now;
   logic               flush;
   logic               truncate;
@@ -173,9 +174,11 @@ module sy_fetch
   logic               seq_room;
   logic               early_req;
   logic [LINE_AW-1:0] early_line;
+  logic [LINE_AW-2:0] early_row;
   logic               early_to_buffer;
   logic               fetch_req;
   logic [LINE_AW-1:0] fetch_line;
+  logic [LINE_AW-2:0] fetch_even_row;  // row of the even bank, which holds line or line + 1
   logic               fetch_to_buffer;
   logic               fetch_gnt;
   logic               steer_wait;  // a moved loop boundary or a body rest waits for F0
@@ -201,13 +204,26 @@ module sy_fetch
   assign truncate     = target_now || steer_now;
   assign seq_room     = fb_count_q <= (FB_AW + 1)'(FB_LINES - 2);
 
+  // The even bank reads row (L+1)/2 for the pair L, L+1. That sum is formed
+  // for each line source ahead of the selects, so that the late target and
+  // redirect selects drive only muxes into the ITCM address.
+  function automatic logic [LINE_AW-2:0] even_row(input logic [LINE_AW-1:0] line);
+    return line[LINE_AW-1:1] + (LINE_AW - 1)'(line[0]);
+  endfunction
+
   always_comb begin
     jump      = 1'b0;
     jump_line = resteer_line;
+    jump_row  = even_row(resteer_line);
     if (redirect_i.valid) begin
       jump = !redirect_i.halt;
-      jump_line = redirect_i.vec ? vec_next_pc[LINE_SHIFT+:LINE_AW] :
-                                   redirect_i.pc[LINE_SHIFT+:LINE_AW];
+      if (redirect_i.vec) begin
+        jump_line = vec_next_pc[LINE_SHIFT+:LINE_AW];
+        jump_row  = even_row(vec_next_pc[LINE_SHIFT+:LINE_AW]);
+      end else begin
+        jump_line = redirect_i.pc[LINE_SHIFT+:LINE_AW];
+        jump_row  = even_row(redirect_i.pc[LINE_SHIFT+:LINE_AW]);
+      end
     end else if (resteer) begin
       jump = 1'b1;
     end
@@ -221,29 +237,40 @@ module sy_fetch
   always_comb begin
     early_req       = 1'b0;
     early_line      = fetch_line_q;
+    early_row       = even_row(fetch_line_q);
     early_to_buffer = 1'b0;
     steer_now       = 1'b0;
     refill_now      = 1'b0;
     pend_now        = 1'b0;
     if ((vec_new || vec_pend_q) && !redirect_i.valid) begin
       early_req  = 1'b1;
-      early_line = vec_new ? vec_addr_i[LINE_SHIFT+:LINE_AW] : vec_addr_q[LINE_SHIFT+:LINE_AW];
+      if (vec_new) begin
+        early_line = vec_addr_i[LINE_SHIFT+:LINE_AW];
+        early_row  = even_row(vec_addr_i[LINE_SHIFT+:LINE_AW]);
+      end else begin
+        early_line = vec_addr_q[LINE_SHIFT+:LINE_AW];
+        early_row  = even_row(vec_addr_q[LINE_SHIFT+:LINE_AW]);
+      end
     end else if (jump) begin
       early_req       = 1'b1;
       early_line      = jump_line;
+      early_row       = jump_row;
       early_to_buffer = 1'b1;
     end else if (steer_wait && run_q && !redirect_i.valid) begin
       early_req       = 1'b1;
       early_line      = steer_wait_line;
+      early_row       = even_row(steer_wait_line);
       early_to_buffer = 1'b1;
       steer_now       = 1'b1;
     end else if (refill_want && run_q && !redirect_i.valid) begin
       early_req  = 1'b1;
       early_line = fb_tag_q[refill_entry];
+      early_row  = even_row(fb_tag_q[refill_entry]);
       refill_now = 1'b1;
     end else if (pend_follow && run_q && !redirect_i.valid && seq_room) begin
       early_req       = 1'b1;
       early_line      = pend_line;
+      early_row       = even_row(pend_line);
       early_to_buffer = 1'b1;
       pend_now        = 1'b1;
     end else if (run_q && !redirect_i.valid && seq_room && !follow_hold) begin
@@ -303,6 +330,7 @@ module sy_fetch
 
   assign fetch_req       = target_now || early_req;
   assign fetch_line      = target_now ? target_line : early_line;
+  assign fetch_even_row  = target_now ? even_row(target_line) : early_row;
   assign fetch_to_buffer = target_now || early_to_buffer;
   assign refill_take     = refill_now && !target_now;
 
@@ -318,6 +346,7 @@ module sy_fetch
       .rst_ni       (rst_ni),
       .fetch_req_i  (fetch_req),
       .fetch_line_i (fetch_line),
+      .fetch_row_i  (fetch_even_row),
       .fetch_gnt_o  (fetch_gnt),
       .first_line_o (first_line),
       .second_line_o(second_line),

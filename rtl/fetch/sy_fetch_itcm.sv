@@ -16,6 +16,7 @@ module sy_fetch_itcm
     // fetch of lines L and L+1
     input  logic                      fetch_req_i,
     input  logic     [   LINE_AW-1:0] fetch_line_i,
+    input  logic     [   LINE_AW-2:0] fetch_row_i,    // row (L+1)/2 of the even bank
     output logic                      fetch_gnt_o,
     output logic     [    LINE_W-1:0] first_line_o,   // line L, the cycle after the grant
     output logic     [    LINE_W-1:0] second_line_o,  // line L+1
@@ -107,7 +108,7 @@ module sy_fetch_itcm
   logic [COL_W-1:0]             merge_mask;
 
   // line L sits in bank L[0], so the even bank reads row (L+1)/2 and the odd bank row L/2
-  assign fetch_row[0] = fetch_line_i[LINE_AW-1:1] + ROW_AW'(fetch_line_i[0]);
+  assign fetch_row[0] = fetch_row_i;
   assign fetch_row[1] = fetch_line_i[LINE_AW-1:1];
 
   always_comb begin
@@ -121,20 +122,32 @@ module sy_fetch_itcm
       bank_fetch[b] = fetch_gnt_o;
       col_ce[b]     = '0;
       bank_we[b]    = 1'b0;
-      bank_row[b]   = fetch_row[b];
       bank_wdata[b] = dma_req_i.wdata;
 
       if (merge_q && merge_bank_q == b[0]) begin
         col_ce[b][merge_col_q] = 1'b1;
         bank_we[b]             = 1'b1;
-        bank_row[b]            = merge_row_q;
         bank_wdata[b]          = (merge_old & ~merge_mask) | (merge_data_q & merge_mask);
       end else if (dma_gnt_o && dma_bank == b[0]) begin
         col_ce[b][dma_col] = dma_req_i.be != '0 || !dma_req_i.we;
         bank_we[b]         = dma_req_i.we && dma_full;
-        bank_row[b]        = dma_row;
       end else if (bank_fetch[b]) begin
         col_ce[b] = '1;
+      end
+    end
+  end
+
+  // The fetch request comes late, so it selects the row last. The DMA takes
+  // a bank from a fetch only with its turn, and a bank that neither reads nor
+  // writes in the cycle may take either row.
+  always_comb begin
+    for (int unsigned b = 0; b < 2; b++) begin
+      if (merge_q && merge_bank_q == b[0]) begin
+        bank_row[b] = merge_row_q;
+      end else if (fetch_req_i && !(dma_want && dma_first_q && dma_bank == b[0])) begin
+        bank_row[b] = fetch_row[b];
+      end else begin
+        bank_row[b] = dma_row;
       end
     end
   end
@@ -225,6 +238,15 @@ module sy_fetch_itcm
   `SY_ASSERT_NEVER(both_granted, fetch_gnt_o && dma_gnt_o)
   `SY_ASSERT_NEVER(grant_in_merge, merge_q && (fetch_gnt_o || dma_gnt_o))
   `SY_ASSERT(dma_aligned, dma_req_i.req |-> dma_req_i.addr[COL_SHIFT-1:0] == '0)
+  `SY_ASSERT_NEVER(even_row_of_line,
+                   fetch_req_i && fetch_row_i != fetch_line_i[LINE_AW-1:1] + ROW_AW'(fetch_line_i[0]))
+  // A bank that reads or writes takes the row of the request it granted.
+  for (genvar b = 0; b < 2; b++) begin : g_row_check
+    `SY_ASSERT_NEVER(row_of_access,
+                     |col_ce[b] && bank_row[b] != ((merge_q && merge_bank_q == b[0]) ? merge_row_q :
+                                                   (dma_gnt_o && dma_bank == b[0]) ? dma_row :
+                                                                                     fetch_row[b]))
+  end
   // the DMA waits at most two cycles: one merge cycle and one lost contention
   logic dma_waiting;
 
