@@ -75,6 +75,10 @@ module sy_fetch_loop
     input logic flush_vec_i,
     input logic flush_keep_i,  // a halt, or leaving one, keeps the capture position
     input logic [XLEN-1:0] resume_pc_i,  // where the flushed program goes on
+    input logic [XLEN-1:0] entry_pc_i,  // that address for handler entry
+    input logic [XLEN-1:0] redirect_pc_i,
+    input logic pending_i,  // the flush re-arms a branch
+    input logic [XLEN-1:0] pending_pc_i,  // whose target is the resume address
     input logic [SEQ_W-1:0] restart_seq_i
 );
 
@@ -311,6 +315,53 @@ module sy_fetch_loop
     end
   end
 
+  // FLUSH HINTS
+  // In a flush cycle the follow reads the hint of a loop only where F0
+  // requests its end hint line or the line after it. Without handler entry or
+  // a re-armed branch that request is the line of the redirect pc, which is
+  // also the resume address. The start compare therefore takes the pc's line
+  // as whichever of the two it matches and reads only the upper and offset
+  // bits of the pc, in place of a full compare behind the resume mux.
+
+  // addr <= bound, for an addr that lies in the given line
+  function automatic logic below_in_line(input logic [XLEN-1:0] addr,
+                                         input logic [LINE_AW-1:0] line,
+                                         input logic [XLEN-1:0] bound);
+    logic [XLEN-1:0] addr_high;
+    logic [XLEN-1:0] bound_high;
+    logic [LINE_AW-1:0] bound_line;
+    addr_high  = addr >> (LINE_SHIFT + LINE_AW);
+    bound_high = bound >> (LINE_SHIFT + LINE_AW);
+    bound_line = bound[LINE_SHIFT+:LINE_AW];
+    return addr_high < bound_high ||
+           (addr_high == bound_high &&
+            (line < bound_line ||
+             (line == bound_line && addr[LINE_SHIFT-1:0] <= bound[LINE_SHIFT-1:0])));
+  endfunction
+
+  logic [1:0] flush_ahead;
+
+  always_comb begin
+    logic [LINE_SHIFT+LINE_AW-1:2] last;
+    logic [           LINE_AW-1:0] end_line;
+    logic [           LINE_AW-1:0] pc_line;
+    logic                          wrapped;
+    for (int n = 0; n < 2; n++) begin
+      last     = loop_state_i.last[n][LINE_SHIFT+LINE_AW-1:2];
+      end_line = last[LINE_SHIFT+:LINE_AW] - LINE_AW'(last[LINE_SHIFT-1:2] == '0);
+      pc_line  = end_line + LINE_AW'(redirect_pc_i[LINE_SHIFT+:LINE_AW] != end_line);
+      wrapped  = loop_state_i.last[n] < loop_state_i.start[n];
+      if (flush_vec_i) begin
+        flush_ahead[n] = start_ahead(entry_pc_i, loop_state_i.start[n], loop_state_i.last[n]);
+      end else if (pending_i) begin
+        flush_ahead[n] = start_ahead(pending_pc_i, loop_state_i.start[n], loop_state_i.last[n]);
+      end else begin
+        flush_ahead[n] = below_in_line(redirect_pc_i, pc_line, loop_state_i.start[n]) &&
+                         !(wrapped && below_in_line(redirect_pc_i, pc_line, loop_state_i.last[n]));
+      end
+    end
+  end
+
   // BACK-EDGE HINTS
   // F0 follows once it has requested the pair that starts at the hint line or
   // the pair after it. An end packet that starts its line fits in that line,
@@ -330,8 +381,7 @@ module sy_fetch_loop
       if (flush_i) begin
         last = loop_state_i.last[n][LINE_SHIFT+LINE_AW-1:2];
         start = loop_state_i.start[n][LINE_SHIFT+:LINE_AW];
-        follow_ok_o[n] = loop_state_i.count[n] > XLEN'(1) &&
-            !start_ahead(resume_pc_i, loop_state_i.start[n], loop_state_i.last[n]);
+        follow_ok_o[n] = loop_state_i.count[n] > XLEN'(1) && !flush_ahead[n];
         follow_ret_ok_o[n] = follow_ok_o[n];
       end else begin
         last = loop_q[n].last[LINE_SHIFT+LINE_AW-1:2];
@@ -847,6 +897,14 @@ module sy_fetch_loop
   `SY_COVER(both_rests_kept, &rest_q)
   `SY_COVER(follow_kept_to_back_edge, emit_i && back && follow_keep_q[back_loop])
   `SY_ASSERT(keep_ends_at_flush, (flush_i || ret) |=> follow_keep_q == 2'b00)
+  // The flush hint equals the full compare wherever the follow reads it.
+  for (genvar n = 0; n < 2; n++) begin : g_flush_hint
+    `SY_ASSERT(flush_hint_exact,
+               flush_i && (redirect_pc_i[LINE_SHIFT+:LINE_AW] == follow_end_o[n] ||
+                           redirect_pc_i[LINE_SHIFT+:LINE_AW] == follow_end_o[n] + LINE_AW'(1)) |->
+               flush_ahead[n] == start_ahead(resume_pc_i, loop_state_i.start[n],
+                                             loop_state_i.last[n]))
+  end
 `endif
 
 endmodule

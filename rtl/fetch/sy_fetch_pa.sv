@@ -300,6 +300,7 @@ module sy_fetch_pa
   logic [SEQ_W-1:0] seq_base;
   logic [ XLEN-1:0] restart_pc;
   logic [ XLEN-1:0] resume_pc;
+  logic [ XLEN-1:0] entry_pc;
 
   assign branch_dest = jump_pc_q + {{(XLEN - 21) {jump_offset_q[18]}}, jump_offset_q, 2'b00};
   assign seq_base    = (commit_i.valid ? commit_i.seq : last_seq_q) + SEQ_W'(1);
@@ -367,6 +368,10 @@ module sy_fetch_pa
       .flush_vec_i    (redirect_i.vec),
       .flush_keep_i   (redirect_i.halt || !run_i),
       .resume_pc_i    (resume_pc),
+      .entry_pc_i     (entry_pc),
+      .redirect_pc_i  (redirect_i.pc),
+      .pending_i      (redirect_i.br_pending != 2'd0),
+      .pending_pc_i   (redirect_i.br_target),
       .restart_seq_i  (seq_base)
   );
 
@@ -608,6 +613,7 @@ module sy_fetch_pa
       .pkt_o        (queue_head),
       .pkt_ready_i  (pkt_ready_i),
       .resume_pc_o  (resume_pc),
+      .entry_pc_o   (entry_pc),
       .ex_valid_i   (ex_valid_i),
       .ex_seq_i     (ex_seq_i),
       .next_ready_i (emit_ok),

@@ -21,6 +21,7 @@ module sy_fetch_queue
     output fetch_pkt_t             pkt_o,
     input  logic                   pkt_ready_i,
     output logic       [ XLEN-1:0] resume_pc_o,    // where a flushed program goes on
+    output logic       [ XLEN-1:0] entry_pc_o,     // and where it goes on after handler entry
     // branch commit rule
     input  logic                   ex_valid_i,
     input  logic       [SEQ_W-1:0] ex_seq_i,
@@ -101,9 +102,11 @@ module sy_fetch_queue
   // the return to that packet is a branch and reloads nothing. A re-armed
   // branch lands at most three packets after the restart, so the loops are
   // judged against its target.
+  assign entry_pc_o = issued_in_ex_q ? issued_pc_q : vec_next_pc_i;
+
   always_comb begin
     if (redirect_i.vec) begin
-      resume_pc_o = issued_in_ex_q ? issued_pc_q : vec_next_pc_i;
+      resume_pc_o = entry_pc_o;
     end else if (redirect_i.br_pending != 2'd0) begin
       resume_pc_o = redirect_i.br_target;
     end else begin
@@ -132,6 +135,7 @@ module sy_fetch_queue
   `SY_ASSERT(sequence_dense,
              pop && queue_q[1].valid |-> queue_q[1].seq == queue_q[0].seq + SEQ_W'(1))
   `SY_ASSERT(issued_tracks_ex1, issued_in_ex_q |-> ex_valid_i && ex_seq_i == issued_seq_q)
+  `SY_ASSERT(entry_is_resume, redirect_i.valid && redirect_i.vec |-> entry_pc_o == resume_pc_o)
 `endif
 
 endmodule
