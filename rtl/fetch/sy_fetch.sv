@@ -77,6 +77,7 @@ module sy_fetch
   logic [ LINE_AW-1:0]              target_line;
   logic [         1:0]              follow_plain_ok;
   logic [         1:0]              follow_ret_ok;
+  logic [         1:0]              follow_run_ok;
   logic [         1:0][LINE_AW-1:0] follow_end;
   logic [         1:0][LINE_AW-1:0] follow_last;
   logic [         1:0][LINE_AW-1:0] follow_start;
@@ -126,6 +127,7 @@ module sy_fetch
       .target_line_o  (target_line),
       .follow_ok_o    (follow_plain_ok),
       .follow_ret_ok_o(follow_ret_ok),
+      .follow_run_ok_o(follow_run_ok),
       .follow_end_o   (follow_end),
       .follow_last_o  (follow_last),
       .follow_start_o (follow_start),
@@ -266,6 +268,7 @@ module sy_fetch
       .fb_count_i     (fb_count_q),
       .follow_ok_i    (follow_plain_ok),
       .follow_ret_ok_i(follow_ret_ok),
+      .follow_run_ok_i(follow_run_ok),
       .follow_end_i   (follow_end),
       .follow_last_i  (follow_last),
       .follow_start_i (follow_start),

@@ -20,6 +20,7 @@ module sy_fetch_follow
     // hints from PA
     input logic [1:0] follow_ok_i,
     input logic [1:0] follow_ret_ok_i,
+    input logic [1:0] follow_run_ok_i,  // follow_ok_i without its flush term
     input logic [1:0][LINE_AW-1:0] follow_end_i,
     input logic [1:0][LINE_AW-1:0] follow_last_i,
     input logic [1:0][LINE_AW-1:0] follow_start_i,
@@ -249,11 +250,11 @@ module sy_fetch_follow
 
   assign pend_base = (redirect_i.valid || resteer_i) ? 2'b00 : pend_q;
   assign pend_live = steer_now_i ? 2'b00 : pend_base;
-  assign pend_go = pend_base & (rearm_i | release_q) & follow_ok_i;
+  assign pend_go = pend_base & (rearm_i | release_q) & follow_run_ok_i;
   assign pend_loop = !pend_go[0];
   assign pend_o = |pend_go;
   assign pend_line_o = follow_start_i[pend_loop];
-  assign hold_o = |(pend_base & follow_ok_i);
+  assign hold_o = |(pend_base & follow_run_ok_i);
   assign early_done = early_followed | ({1'b0, pend_now_i} << pend_loop) |
                       ({1'b0, keep_steer} << keep_loop_q);
 
@@ -286,9 +287,9 @@ module sy_fetch_follow
       release_q <= '0;
     end else begin
       pend_q    <= ((pend_live & ~pend_taken & {2{!target_now_i}}) | (second_now & pend_taken)) &
-                   follow_ok_i;
+                   follow_run_ok_i;
       release_q <= pend_live & (rearm_i | release_q) & ~pend_taken & {2{!target_now_i}} &
-                   follow_ok_i;
+                   follow_run_ok_i;
     end
   end
 

@@ -51,6 +51,7 @@ module sy_fetch_loop
     // F0
     output logic [1:0] follow_ok_o,  // no return commits this cycle
     output logic [1:0] follow_ret_ok_o,  // a return commits this cycle
+    output logic [1:0] follow_run_ok_o,  // follow_ok_o outside a flush, from the loop registers
     output logic [1:0][LINE_AW-1:0] follow_end_o,
     output logic [1:0][LINE_AW-1:0] follow_last_o,  // line of the end packet
     output logic [1:0][LINE_AW-1:0] follow_start_o,
@@ -327,6 +328,7 @@ module sy_fetch_loop
     for (int n = 0; n < 2; n++) begin
       base = live[n] && loop_q[n].known && loop_q[n].count > XLEN'(1) && !loop_q[n].body &&
              !setup_pend[n];
+      follow_run_ok_o[n] = base && ((!loop_q[n].started && !loop_q[n].fresh) || rest_hint_q[n]);
       if (flush_i) begin
         last = loop_state_i.last[n][LINE_SHIFT+LINE_AW-1:2];
         start = loop_state_i.start[n][LINE_SHIFT+:LINE_AW];
@@ -336,7 +338,7 @@ module sy_fetch_loop
       end else begin
         last = loop_q[n].last[LINE_SHIFT+LINE_AW-1:2];
         start = loop_q[n].start[LINE_SHIFT+:LINE_AW];
-        follow_ok_o[n] = base && ((!loop_q[n].started && !loop_q[n].fresh) || rest_hint_q[n]);
+        follow_ok_o[n] = follow_run_ok_o[n];
         follow_ret_ok_o[n] = base && !loop_q[n].started && (!ret_fresh[n] || unfollowed[n]);
         if (rest_hint_q[n]) begin
           start = rest_line_q[n];

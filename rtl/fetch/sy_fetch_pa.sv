@@ -32,6 +32,7 @@ module sy_fetch_pa
     // hints for F0
     output logic [1:0] follow_ok_o,
     output logic [1:0] follow_ret_ok_o,
+    output logic [1:0] follow_run_ok_o,
     output logic [1:0][LINE_AW-1:0] follow_end_o,
     output logic [1:0][LINE_AW-1:0] follow_last_o,
     output logic [1:0][LINE_AW-1:0] follow_start_o,
@@ -347,6 +348,7 @@ module sy_fetch_pa
       .hold_o         (loop_hold),
       .follow_ok_o    (follow_ok_o),
       .follow_ret_ok_o(follow_ret_ok_o),
+      .follow_run_ok_o(follow_run_ok_o),
       .follow_end_o   (follow_end_o),
       .follow_last_o  (follow_last_o),
       .follow_start_o (follow_start_o),
