@@ -99,6 +99,10 @@ module sy_fetch
   logic [         1:0]              rest_new;
   logic [         1:0]              follow_keep;
   logic [         1:0]              inner;
+  logic [         1:0][FB_LINES-1:0] fb_pass_q;  // the last line before a followed pass of loop n
+  logic [         1:0]              pass_live;
+  logic [         1:0][LINE_AW-1:0] pass_line;
+  logic                             lb_read;
   logic                             follow_hold;  // F0 waits at the end lines of the next pass
   logic                             rest_wait;
   logic [ LINE_AW-1:0]              steer_wait_line;
@@ -118,9 +122,11 @@ module sy_fetch
       .fb_data_i      (fb_data_q),
       .fb_head_i      (fb_head_q),
       .fb_count_i     (fb_count_q),
+      .fb_pass_i      (fb_pass_q[0] | fb_pass_q[1]),
       .fetch_line_i   (fetch_line_q),
       .run_i          (run_q),
       .pop_o          (pop),
+      .lb_read_o      (lb_read),
       .resteer_o      (resteer),
       .resteer_line_o (resteer_line),
       .target_fetch_o (target_fetch),
@@ -196,6 +202,8 @@ module sy_fetch
   logic [  FB_AW-1:0] keep_entry;
   logic [  FB_AW-1:0] keep_ahead;
   logic [LINE_AW-1:0] line_after;
+  logic [        1:0] follow_new;
+  logic [        1:0] follow_fill;
 
   assign branch_taken = commit_i.valid && commit_i.br_taken;
   assign target_now   = target_fetch && !redirect_i.valid;
@@ -300,6 +308,10 @@ module sy_fetch
       .line_after_o   (line_after),
       .keep_now_o     (keep_now),
       .keep_entry_o   (keep_entry),
+      .follow_new_o   (follow_new),
+      .follow_fill_o  (follow_fill),
+      .pass_live_i    (pass_live),
+      .pass_line_i    (pass_line),
       .commit_i       (commit_i),
       .redirect_i     (redirect_i)
   );
@@ -394,6 +406,137 @@ module sy_fetch
                   (FB_AW + 1)'(refill_entry + FB_AW'(1) - fb_head_q) < fb_count_q;
   end
 
+  // SPENT LINES
+  // When F0 follows a back-edge of loop n, every line then in the buffer
+  // belongs to the pass before it, and so does the pair of end lines that a
+  // follow requests. Once PA takes that back-edge, such a line is spent. A
+  // pass that replays its head from the loop buffer pops nothing, so spent
+  // lines can fill the buffer while F0 still has to fetch the rest of the
+  // pass. F0 then drops one or two spent head lines in the next cycle in
+  // which PA reads the loop buffer, to make room for a pair. Only the head
+  // and the count move, not the tail. A refill rewrites the same line in
+  // place and keeps the marks.
+  logic [         1:0][FB_LINES-1:0] fb_mark_q;  // in the buffer when loop n was followed
+  logic [FB_LINES-1:0]               fb_spent_q;
+  logic                              regain_q;  // F0 had no room for a pair that it wanted
+  logic                              fill;
+  logic [FB_LINES-1:0]               in_use;
+  logic [FB_LINES-1:0]               stays;  // the entry is in the stream after this cycle
+  logic [FB_LINES-1:0]               filled;
+  logic                              stuck;
+  logic [     FB_AW:0]               drop;
+  logic                              drop_now;
+  logic [   FB_AW-1:0]               drop_head;
+  logic [     FB_AW:0]               drop_count;
+  logic [         1:0]               pass_set;
+  logic [   FB_AW-1:0]               pass_entry;
+
+  assign fill = fetch_gnt && fetch_to_buffer;
+
+  always_comb begin
+    logic [FB_AW-1:0] rel;
+    logic [FB_AW-1:0] rel_now;
+    for (int unsigned e = 0; e < FB_LINES; e++) begin
+      rel       = FB_AW'(e) - head_d;
+      rel_now   = FB_AW'(e) - fb_head_q;
+      stays[e]  = (FB_AW + 1)'(rel) < count_base;
+      in_use[e] = (FB_AW + 1)'(rel_now) < fb_count_q;
+      filled[e] = fill && (FB_AW'(e) == tail || FB_AW'(e) == tail + FB_AW'(1));
+    end
+  end
+
+  // The last line before a followed pass is the second line of the end pair
+  // that a follow requests, the line before a pair that a pend follow
+  // requests, or the last line that an early steer keeps.
+  always_comb begin
+    pass_set   = '0;
+    pass_entry = tail + FB_AW'(1);
+    if (keep_now) begin
+      pass_set   = follow_new;
+      pass_entry = keep_entry;
+    end else if (|follow_fill) begin
+      pass_set = follow_fill;
+    end else if (pend_now && fill && !target_now && count_base != '0) begin
+      pass_set   = follow_new;
+      pass_entry = tail - FB_AW'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fb_mark_q  <= '0;
+      fb_spent_q <= '0;
+      fb_pass_q  <= '0;
+    end else if (flush || truncate || rest_now) begin
+      fb_mark_q  <= '0;
+      fb_spent_q <= '0;
+      fb_pass_q  <= '0;
+      if (keep_now) begin
+        for (int n = 0; n < 2; n++) begin
+          fb_mark_q[n] <= follow_new[n] ? stays : '0;
+          fb_pass_q[n] <= pass_set[n] ? FB_LINES'(1) << pass_entry : '0;
+        end
+      end
+    end else begin
+      for (int n = 0; n < 2; n++) begin
+        if (follow_new[n]) begin
+          fb_mark_q[n] <= stays | (filled & {FB_LINES{follow_fill[n]}});
+        end else if (rearm[n]) begin
+          fb_mark_q[n] <= '0;
+        end else begin
+          fb_mark_q[n] <= fb_mark_q[n] & ~filled;
+        end
+        if (pass_set[n]) begin
+          fb_pass_q[n] <= FB_LINES'(1) << pass_entry;
+        end else begin
+          fb_pass_q[n] <= fb_pass_q[n] & ~filled & ~{FB_LINES{rearm[n]}};
+        end
+      end
+      fb_spent_q <= (fb_spent_q | (fb_mark_q[0] & {FB_LINES{rearm[0]}}) |
+                     (fb_mark_q[1] & {FB_LINES{rearm[1]}})) & ~filled;
+    end
+  end
+
+  // F0 wants a pair for the buffer, sequential or a followed back-edge, and
+  // has no room. A moved boundary, a refill and the vector line go first.
+  assign stuck = run_q && !redirect_i.valid && !seq_room && !vec_new && !vec_pend_q && !jump &&
+                 !steer_wait && !refill_want && (pend_follow || !follow_hold);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      regain_q <= 1'b0;
+    end else begin
+      regain_q <= stuck && !flush && !truncate;
+    end
+  end
+
+  always_comb begin
+    drop = '0;
+    if (fb_count_q > (FB_AW + 1)'(FB_LINES - 2) && fb_spent_q[fb_head_q]) begin
+      drop = (FB_AW + 1)'(1);
+      if (fb_count_q == (FB_AW + 1)'(FB_LINES) && fb_spent_q[fb_head_q+FB_AW'(1)]) begin
+        drop = (FB_AW + 1)'(2);
+      end
+    end
+  end
+
+  assign drop_now   = regain_q && lb_read && run_q && !resteer && !flush && !truncate &&
+                      !rest_now && drop != '0;
+  assign drop_head  = fb_head_q + drop[FB_AW-1:0];
+  assign drop_count = fb_count_q - drop;
+
+  // Whether the last line before the followed pass of loop n is still in the
+  // buffer, and which line it is, for the follow across a move to LE.
+  always_comb begin
+    for (int n = 0; n < 2; n++) begin
+      pass_live[n] = |(fb_pass_q[n] & in_use);
+      pass_line[n] = '0;
+      for (int unsigned e = 0; e < FB_LINES; e++) begin
+        pass_line[n] |= {LINE_AW{fb_pass_q[n][e] && in_use[e]}} & fb_tag_q[e];
+      end
+    end
+  end
+
   // DMA WRITE MARKS
   // A DMA write marks every copy of its line, including one whose data is
   // still on its way. A copy read before a taken branch commits serves on
@@ -461,8 +604,9 @@ module sy_fetch
       f1_entry_q      <= '0;
       f1_pair_q       <= 1'b0;
     end else begin
-      fb_head_q   <= head_d;
-      fb_count_q  <= count_base + ((fetch_gnt && fetch_to_buffer) ? (FB_AW + 1)'(2) : '0);
+      fb_head_q   <= drop_now ? drop_head : head_d;
+      fb_count_q  <= drop_now ? drop_count :
+                     count_base + ((fetch_gnt && fetch_to_buffer) ? (FB_AW + 1)'(2) : '0);
       f1_buffer_q <= fetch_gnt && (fetch_to_buffer || refill_take);
       for (int unsigned e = 0; e < FB_LINES; e++) begin
         if (f1_write[e]) begin
@@ -639,6 +783,8 @@ module sy_fetch
   `SY_ASSERT_NEVER(idle_with_packet, idle_o && pkt_o.valid)
   `SY_ASSERT_NEVER(mark_with_fetch, dma_write && fetch_gnt)
   `SY_ASSERT_NEVER(refill_with_allocation, refill_take && fetch_to_buffer)
+  `SY_ASSERT(one_pass_line, $onehot0(fb_pass_q[0] & in_use) && $onehot0(fb_pass_q[1] & in_use))
+  `SY_ASSERT(drop_within_buffer, drop_now |-> drop < fb_count_q)
   `SY_COVER(dead_copy_refilled, fetch_gnt && refill_take)
   `SY_COVER(moved_boundary_fetched, fetch_gnt && steer_now && !target_now)
   `SY_COVER(fetch_waits_for_back_edge, follow_hold && run_q && seq_room && !early_req)

@@ -53,8 +53,12 @@ module sy_fetch_follow
     output logic [LINE_AW-1:0] line_after_o,
     output logic keep_now_o,  // the steer keeps the lines up to keep_entry_o
     output logic [FB_AW-1:0] keep_entry_o,
+    output logic [1:0] follow_new_o,  // F0 follows a back-edge of loop n now
+    output logic [1:0] follow_fill_o,  // by the pair of its end lines, the start comes next
+    input logic [1:0] pass_live_i,  // the last line before the followed pass is in the buffer
+    input logic [1:0][LINE_AW-1:0] pass_line_i,
     // pipeline
-    // Only the branch fields of the commit bundle are read here.
+    // Only the branch and control-register fields of the commit bundle are read here.
     /* verilator lint_off UNUSEDSIGNAL */
     input commit_t commit_i,
     input redirect_t redirect_i
@@ -328,13 +332,51 @@ module sy_fetch_follow
   assign new_follow = (follow_now & {2{fill_i}}) |
                       (({1'b0, pend_now_i} << pend_loop) & {2{fill_i && !target_now_i}}) |
                       ({1'b0, keep_now} << keep_loop_q);
+  assign follow_new_o = new_follow;
+  assign follow_fill_o = follow_now & {2{fill_i}};
+
+  // A move to LE ends the rest hint, but the copies that F0 has fetched for
+  // the next pass stay valid while the new end line lies at or before the
+  // last line in front of them, which the end packet then pops no further.
+  // F0 keeps the record of that follow up to the back-edge, so that PA does
+  // not steer it back to the rest line there. Every move to LE or LC of the
+  // loop judges the record again, and it ends once those lines are gone.
+  logic [1:0] end_keep_q;
+  logic [1:0] end_keep;
+  logic [1:0] end_keep_set;
+  logic [1:0] end_keep_drop;
+
+  always_comb begin
+    for (int n = 0; n < 2; n++) begin
+      logic le_move;
+      logic lc_move;
+      le_move = commit_i.valid && commit_i.creg_we && commit_i.creg == (n == 0 ? CR_LE0 : CR_LE1);
+      lc_move = commit_i.valid && commit_i.creg_we && commit_i.creg == (n == 0 ? CR_LC0 : CR_LC1);
+      end_keep_set[n] = le_move && follow_seen[n] && (follow_again_i[n] || end_keep_q[n]) &&
+                        pass_live_i[n] &&
+                        pass_line_i[n] - commit_i.creg_data[LINE_SHIFT+:LINE_AW] <
+                        LINE_AW'(FB_LINES);
+      end_keep_drop[n] = le_move || lc_move || rearm_i[n] || !pass_live_i[n] || new_follow[1-n];
+    end
+  end
+
+  assign end_keep = (redirect_i.valid || resteer_i || steer_now_i || branch_taken || rest_drop_i) ?
+                    2'b00 : (end_keep_q & ~end_keep_drop) | end_keep_set;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      end_keep_q <= '0;
+    end else begin
+      end_keep_q <= end_keep;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       followed_q <= '0;
     end else begin
-      followed_q <= ((followed & ~{new_follow[0], new_follow[1]}) | new_follow) &
-                    (follow_ok | follow_keep_i);
+      followed_q <= ((followed & ~{new_follow[0], new_follow[1]} & ~(end_keep_q & rearm_i)) |
+                     new_follow) & (follow_ok | follow_keep_i | end_keep);
     end
   end
 

@@ -22,11 +22,12 @@ module sy_fetch_lookup
     input logic [FB_LINES-1:0][LINE_W-1:0] fb_data_i,
     input logic [FB_AW-1:0] fb_head_i,
     input logic [FB_AW:0] fb_count_i,
+    input logic [FB_LINES-1:0] fb_pass_i,  // the entry is the last line before a followed pass
     // packet start
     input logic [LINE_AW-1:0] pc_line_i,
     input logic [OFF_W-1:0] pc_offset_i,
     output logic found_o,
-    output logic [FB_AW-1:0] hit_rel_o,  // head lines before the packet's line
+    output logic [FB_AW-1:0] hit_rel_o,  // head lines that the packet leaves behind
     output logic [2*LINE_W-1:0] lines_o,  // the packet's line and the next entry
     output logic line_valid_o,
     output logic next_valid_o,
@@ -143,7 +144,7 @@ module sy_fetch_lookup
   logic [FB_LINES-1:0] fits;  // valid copy that holds the whole packet
   logic [FB_LINES-1:0] line_hit;
   logic [FB_LINES-1:0] candidate;
-  logic [FB_LINES-1:0] candidate_rel;
+  logic [FB_LINES-1:0] keep_rel;  // the packet's copy, or an earlier one before a followed pass
 
   assign hit        = in_use & tag_hit;
   assign pair       = hit & next_in_stream & next_line;
@@ -158,10 +159,17 @@ module sy_fetch_lookup
     end
   end
 
+  // A packet in the last line before a followed pass pops no further, even
+  // where it reads a later copy, so the lines of that pass stay for its
+  // back-edge. Only the pop count sees this, not the select.
+  logic [FB_LINES-1:0] keep;
+
+  assign keep = candidate | (hit & fb_pass_i);
+
   always_comb begin
     for (int unsigned r = 0; r < FB_LINES; r++) begin
-      line_hit[r]      = hit[FB_AW'(fb_head_i+FB_AW'(r))];
-      candidate_rel[r] = candidate[FB_AW'(fb_head_i+FB_AW'(r))];
+      line_hit[r] = hit[FB_AW'(fb_head_i+FB_AW'(r))];
+      keep_rel[r] = keep[FB_AW'(fb_head_i+FB_AW'(r))];
     end
   end
 
@@ -169,7 +177,7 @@ module sy_fetch_lookup
     found   = |line_hit;
     hit_rel = '0;
     for (int r = int'(FB_LINES) - 1; r >= 0; r--) begin
-      if (candidate_rel[r]) begin
+      if (keep_rel[r]) begin
         hit_rel = FB_AW'(r);
       end
     end
@@ -262,7 +270,19 @@ module sy_fetch_lookup
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  `SY_ASSERT(select_matches_hit, sel0 == FB_LINES'(1) << (fb_head_i + hit_rel))
+  logic [FB_AW-1:0] sel_rel;
+
+  always_comb begin
+    sel_rel = '0;
+    for (int unsigned e = 0; e < FB_LINES; e++) begin
+      if (sel0[e]) begin
+        sel_rel = FB_AW'(e) - fb_head_i;
+      end
+    end
+  end
+
+  `SY_ASSERT(pop_at_or_before_select, found |-> hit_rel <= sel_rel)
+  `SY_ASSERT(select_one_hot, $onehot(sel0))
   `SY_ASSERT(count_in_range, fb_count_i <= (FB_AW + 1)'(FB_LINES))
 `endif
 

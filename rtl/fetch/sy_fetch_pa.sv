@@ -23,7 +23,9 @@ module sy_fetch_pa
     input logic [FB_AW:0] fb_count_i,
     input logic [LINE_AW-1:0] fetch_line_i,  // next line F0 fetches in sequence
     input logic run_i,
+    input logic [FB_LINES-1:0] fb_pass_i,  // the entry is the last line before a followed pass
     output logic [FB_AW:0] pop_o,  // head lines the packet left behind
+    output logic lb_read_o,  // the packet comes from the loop buffer and pops nothing
     output logic resteer_o,  // refetch from resteer_line_o
     output logic [LINE_AW-1:0] resteer_line_o,
     output logic target_fetch_o,  // taken branch, target to F0 now
@@ -120,6 +122,7 @@ module sy_fetch_pa
       .fb_data_i       (fb_data_i),
       .fb_head_i       (fb_head_i),
       .fb_count_i      (fb_count_i),
+      .fb_pass_i       (fb_pass_i),
       .pc_line_i       (pc_line),
       .pc_offset_i     (pc_offset),
       .found_o         (found),
@@ -514,6 +517,7 @@ module sy_fetch_pa
 
   assign pop_o = (run_i && !resteer_q && (!lb_hit || at_target_q) && found) ?
                  (FB_AW + 1)'(hit_rel) : '0;
+  assign lb_read_o = lb_hit && !at_target_q;
   // F0 may wait at the line that PA misses only for a back-edge that PA has
   // yet to reach, so PA fetches again rather than waiting for it.
   assign miss_first = !found && (fetch_line_i != pc_line || fetch_hold_i ||
