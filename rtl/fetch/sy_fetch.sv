@@ -102,6 +102,7 @@ module sy_fetch
   logic [         1:0][FB_LINES-1:0] fb_pass_q;  // the last line before a followed pass of loop n
   logic [         1:0]              pass_live;
   logic [         1:0][LINE_AW-1:0] pass_line;
+  logic [     FB_AW:0]              drop;  // spent head lines to drop while PA reads the loop buffer
   logic                             lb_read;
   logic                             follow_hold;  // F0 waits at the end lines of the next pass
   logic                             rest_wait;
@@ -412,88 +413,100 @@ module sy_fetch
   // follow requests. Once PA takes that back-edge, such a line is spent. A
   // pass that replays its head from the loop buffer pops nothing, so spent
   // lines can fill the buffer while F0 still has to fetch the rest of the
-  // pass. F0 then drops one or two spent head lines in the next cycle in
-  // which PA reads the loop buffer, to make room for a pair. Only the head
-  // and the count move, not the tail. A refill rewrites the same line in
-  // place and keeps the marks.
+  // pass. PA then pops one or two spent head lines, to make room for a pair.
+  // The marks are set and cleared a cycle after the follow, the fill or the
+  // truncation, from registers, to keep them off the F0 request paths. A
+  // refill rewrites the same line in place and keeps them.
   logic [         1:0][FB_LINES-1:0] fb_mark_q;  // in the buffer when loop n was followed
   logic [FB_LINES-1:0]               fb_spent_q;
+  logic [         1:0]               follow_ev_q;  // loop n was followed in the last cycle
+  logic                              keep_ev_q;  // by an early steer
+  logic                              end_ev_q;  // by the fill of its end lines
+  logic                              pend_ev_q;  // by a pend fill after other lines
+  logic                              fill_q;
+  logic                              wipe_q;  // the buffer was flushed or truncated
   logic                              regain_q;  // F0 had no room for a pair that it wanted
-  logic                              fill;
-  logic [FB_LINES-1:0]               in_use;
-  logic [FB_LINES-1:0]               stays;  // the entry is in the stream after this cycle
-  logic [FB_LINES-1:0]               filled;
   logic                              stuck;
-  logic [     FB_AW:0]               drop;
-  logic                              drop_now;
-  logic [   FB_AW-1:0]               drop_head;
-  logic [     FB_AW:0]               drop_count;
-  logic [         1:0]               pass_set;
-  logic [   FB_AW-1:0]               pass_entry;
+  logic [FB_LINES-1:0]               in_use;
+  logic [FB_LINES-1:0]               f1_pair;
+  logic [FB_LINES-1:0]               ev_mark;
+  logic [   FB_AW-1:0]               ev_entry;
+  logic                              ev_pass;
 
-  assign fill = fetch_gnt && fetch_to_buffer;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      follow_ev_q <= '0;
+      keep_ev_q   <= 1'b0;
+      end_ev_q    <= 1'b0;
+      pend_ev_q   <= 1'b0;
+      fill_q      <= 1'b0;
+      wipe_q      <= 1'b0;
+    end else begin
+      follow_ev_q <= follow_new;
+      keep_ev_q   <= keep_now;
+      end_ev_q    <= |follow_fill;
+      pend_ev_q   <= pend_now && count_base != '0;
+      fill_q      <= fetch_gnt && fetch_to_buffer;
+      wipe_q      <= flush || truncate || rest_now;
+    end
+  end
 
   always_comb begin
     logic [FB_AW-1:0] rel;
-    logic [FB_AW-1:0] rel_now;
+    logic [FB_AW-1:0] keep_rel;
+    keep_rel = keep_entry - fb_head_q;
     for (int unsigned e = 0; e < FB_LINES; e++) begin
-      rel       = FB_AW'(e) - head_d;
-      rel_now   = FB_AW'(e) - fb_head_q;
-      stays[e]  = (FB_AW + 1)'(rel) < count_base;
-      in_use[e] = (FB_AW + 1)'(rel_now) < fb_count_q;
-      filled[e] = fill && (FB_AW'(e) == tail || FB_AW'(e) == tail + FB_AW'(1));
+      rel        = FB_AW'(e) - fb_head_q;
+      in_use[e]  = (FB_AW + 1)'(rel) < fb_count_q;
+      f1_pair[e] = fill_q && (FB_AW'(e) == f1_entry_q || FB_AW'(e) == f1_entry_q + FB_AW'(1));
+      ev_mark[e] = in_use[e] && (keep_ev_q ? rel <= keep_rel : !(pend_ev_q && f1_pair[e]));
     end
   end
 
-  // The last line before a followed pass is the second line of the end pair
-  // that a follow requests, the line before a pair that a pend follow
-  // requests, or the last line that an early steer keeps.
+  // The last line before a followed pass is the last line that an early
+  // steer keeps, the second line of the end pair of a follow, or the line
+  // before the pair of a pend follow.
   always_comb begin
-    pass_set   = '0;
-    pass_entry = tail + FB_AW'(1);
-    if (keep_now) begin
-      pass_set   = follow_new;
-      pass_entry = keep_entry;
-    end else if (|follow_fill) begin
-      pass_set = follow_fill;
-    end else if (pend_now && fill && !target_now && count_base != '0) begin
-      pass_set   = follow_new;
-      pass_entry = tail - FB_AW'(1);
+    ev_entry = keep_entry;
+    ev_pass  = keep_ev_q;
+    if (!keep_ev_q && end_ev_q) begin
+      ev_entry = f1_entry_q + FB_AW'(1);
+      ev_pass  = fill_q;
+    end else if (!keep_ev_q && pend_ev_q) begin
+      ev_entry = f1_entry_q - FB_AW'(1);
+      ev_pass  = fill_q;
     end
+    ev_pass = ev_pass && in_use[ev_entry];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
+    logic [1:0][FB_LINES-1:0] mark;
+    logic [1:0][FB_LINES-1:0] pass;
+    logic [FB_LINES-1:0]      spent;
     if (!rst_ni) begin
       fb_mark_q  <= '0;
       fb_spent_q <= '0;
       fb_pass_q  <= '0;
-    end else if (flush || truncate || rest_now) begin
-      fb_mark_q  <= '0;
-      fb_spent_q <= '0;
-      fb_pass_q  <= '0;
-      if (keep_now) begin
-        for (int n = 0; n < 2; n++) begin
-          fb_mark_q[n] <= follow_new[n] ? stays : '0;
-          fb_pass_q[n] <= pass_set[n] ? FB_LINES'(1) << pass_entry : '0;
-        end
-      end
     end else begin
+      mark  = wipe_q ? '0 : fb_mark_q;
+      pass  = wipe_q ? '0 : fb_pass_q;
+      spent = wipe_q ? '0 : fb_spent_q & ~f1_pair;
       for (int n = 0; n < 2; n++) begin
-        if (follow_new[n]) begin
-          fb_mark_q[n] <= stays | (filled & {FB_LINES{follow_fill[n]}});
-        end else if (rearm[n]) begin
-          fb_mark_q[n] <= '0;
-        end else begin
-          fb_mark_q[n] <= fb_mark_q[n] & ~filled;
+        mark[n] = mark[n] & ~f1_pair;
+        pass[n] = pass[n] & ~f1_pair;
+        if (follow_ev_q[n]) begin
+          mark[n] = ev_mark;
+          pass[n] = ev_pass ? FB_LINES'(1) << ev_entry : '0;
         end
-        if (pass_set[n]) begin
-          fb_pass_q[n] <= FB_LINES'(1) << pass_entry;
-        end else begin
-          fb_pass_q[n] <= fb_pass_q[n] & ~filled & ~{FB_LINES{rearm[n]}};
+        if (rearm[n]) begin
+          spent   = spent | mark[n];
+          mark[n] = '0;
+          pass[n] = '0;
         end
       end
-      fb_spent_q <= (fb_spent_q | (fb_mark_q[0] & {FB_LINES{rearm[0]}}) |
-                     (fb_mark_q[1] & {FB_LINES{rearm[1]}})) & ~filled;
+      fb_mark_q  <= mark;
+      fb_pass_q  <= pass;
+      fb_spent_q <= spent;
     end
   end
 
@@ -510,20 +523,21 @@ module sy_fetch
     end
   end
 
+  // They are dropped only while PA reads the loop buffer and pops nothing.
+  logic drop_now;
+
+  assign drop_now = lb_read && run_q && !resteer && !flush && !truncate && !rest_now && drop != '0;
+
   always_comb begin
     drop = '0;
-    if (fb_count_q > (FB_AW + 1)'(FB_LINES - 2) && fb_spent_q[fb_head_q]) begin
+    if (regain_q && !steer_wait && !wipe_q && fb_count_q > (FB_AW + 1)'(FB_LINES - 2) &&
+        fb_spent_q[fb_head_q]) begin
       drop = (FB_AW + 1)'(1);
       if (fb_count_q == (FB_AW + 1)'(FB_LINES) && fb_spent_q[fb_head_q+FB_AW'(1)]) begin
         drop = (FB_AW + 1)'(2);
       end
     end
   end
-
-  assign drop_now   = regain_q && lb_read && run_q && !resteer && !flush && !truncate &&
-                      !rest_now && drop != '0;
-  assign drop_head  = fb_head_q + drop[FB_AW-1:0];
-  assign drop_count = fb_count_q - drop;
 
   // Whether the last line before the followed pass of loop n is still in the
   // buffer, and which line it is, for the follow across a move to LE.
@@ -604,9 +618,9 @@ module sy_fetch
       f1_entry_q      <= '0;
       f1_pair_q       <= 1'b0;
     end else begin
-      fb_head_q   <= drop_now ? drop_head : head_d;
-      fb_count_q  <= drop_now ? drop_count :
-                     count_base + ((fetch_gnt && fetch_to_buffer) ? (FB_AW + 1)'(2) : '0);
+      fb_head_q   <= head_d + (drop_now ? drop[FB_AW-1:0] : '0);
+      fb_count_q  <= count_base + ((fetch_gnt && fetch_to_buffer) ? (FB_AW + 1)'(2) : '0) -
+                     (drop_now ? drop : '0);
       f1_buffer_q <= fetch_gnt && (fetch_to_buffer || refill_take);
       for (int unsigned e = 0; e < FB_LINES; e++) begin
         if (f1_write[e]) begin
@@ -784,7 +798,7 @@ module sy_fetch
   `SY_ASSERT_NEVER(mark_with_fetch, dma_write && fetch_gnt)
   `SY_ASSERT_NEVER(refill_with_allocation, refill_take && fetch_to_buffer)
   `SY_ASSERT(one_pass_line, $onehot0(fb_pass_q[0] & in_use) && $onehot0(fb_pass_q[1] & in_use))
-  `SY_ASSERT(drop_within_buffer, drop_now |-> drop < fb_count_q)
+  `SY_ASSERT(drop_within_buffer, drop < fb_count_q || drop == '0)
   `SY_COVER(dead_copy_refilled, fetch_gnt && refill_take)
   `SY_COVER(moved_boundary_fetched, fetch_gnt && steer_now && !target_now)
   `SY_COVER(fetch_waits_for_back_edge, follow_hold && run_q && seq_room && !early_req)

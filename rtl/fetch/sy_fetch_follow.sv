@@ -20,7 +20,7 @@ module sy_fetch_follow
     // hints from PA
     input logic [1:0] follow_ok_i,
     input logic [1:0] follow_ret_ok_i,
-    input logic [1:0] follow_run_ok_i,  // follow_ok_i without its flush term
+    input logic [1:0] follow_run_ok_i,  // follow_ok_i without its flush term, for what a flush stops
     input logic [1:0][LINE_AW-1:0] follow_end_i,
     input logic [1:0][LINE_AW-1:0] follow_last_i,
     input logic [1:0][LINE_AW-1:0] follow_start_i,
@@ -141,7 +141,7 @@ module sy_fetch_follow
     end else if (redirect_i.valid || resteer_i || steer_i || branch_taken || rest_drop_i) begin
       early_want_q <= '0;
     end else begin
-      early_want_q <= early_want & follow_ok_i & ~follow_seen & ~rearm_i &
+      early_want_q <= early_want & follow_run_ok_i & ~follow_seen & ~rearm_i &
                       ~({1'b0, keep_now} << keep_loop_q);
     end
   end
@@ -160,7 +160,7 @@ module sy_fetch_follow
         early_entry = entry;
       end
     end
-    early_ok = |early_want && found && follow_ok_i[early_loop] &&
+    early_ok = |early_want && found && follow_run_ok_i[early_loop] &&
                !follow_seen[early_loop] && !steer_q && !keep_end_q && !steer_i && !rest_steer_i &&
                !redirect_i.valid && !resteer_i && !branch_taken;
   end
@@ -276,7 +276,7 @@ module sy_fetch_follow
 
   always_comb begin
     for (int n = 0; n < 2; n++) begin
-      end_match[n] = follow_ok_i[n] &&
+      end_match[n] = follow_run_ok_i[n] &&
           (early_line_i == follow_last_i[n] || early_line_i == follow_last_i[n] + LINE_AW'(1));
     end
     second_now = end_match & early_done & follow_again_i & (~{end_match[0], end_match[1]} | inner_i);
