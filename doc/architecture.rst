@@ -326,7 +326,24 @@ outer pass first. When that move keeps the start of the other loop, F0 keeps
 the record of a follow that it has already made up to the end packet of the
 pass, since the copies it fetched are still valid and a steer at the
 back-edge would drop them. It makes no new follow and does not wait at the
-end lines in that time.
+end lines in that time. A move to LE of the loop itself keeps that record in
+the same way while the new end line lies at or before the last line in front
+of the copies. Each later move to LE or LC of that loop judges it again, and
+it ends once that line has left the buffer.
+
+The lines of a followed pass must stay in the buffer up to its back-edge, and
+the lines of the pass before must not crowd them out. F0 therefore marks, at
+each follow, the last line in front of the followed pass. A packet in that
+line pops no further, even when the lookup reads it from a later copy, as a
+packet that crosses into the next line does. The lines that the buffer holds
+at a follow, and the pair of end lines that the follow requests, belong to the
+pass before and are spent once PA takes that back-edge. A pass that replays
+its head from the loop buffer pops nothing, so spent lines can fill the buffer
+while F0 still has to fetch the rest of the pass. When F0 finds no room for a
+pair that it wants, it drops one or two spent head lines in the next cycle if
+PA then reads the loop buffer, and the rest lines arrive in time. A loop
+that F0 does not follow marks nothing, so the exit lines that it leaves at the
+head of the buffer stay. A refill of a dead copy keeps the marks of its entry.
 
 A pass can stop recording after F0 has requested its end lines, as the first
 pass after the first move of a run does. F0 then goes back for the rest line
@@ -350,8 +367,8 @@ buffer.
 ``backedge_timing``, ``loop_ls_move_far``, ``loop_ls_move_every``,
 ``loop_ls_move_inner``, ``loop_ls_move_outer_inner``, ``loop_ls_move_nested``,
 ``loop_ls_move_both``, ``loop_ls_move_inner_overflow``, ``loop_ls_move_slot31``,
-``loop_ls_move_first_dma``, ``loop_ls_move_early_rest``,
-``loop_move_sweep``, ``loop_le_move_branch``, ``loop_return_*``,
+``loop_ls_move_first_dma``, ``loop_ls_move_early_rest``, ``loop_le_move_rest``,
+``loop_move_sweep``, ``loop_move_nested_pass``, ``loop_le_move_branch``, ``loop_return_*``,
 ``loop_overflow_*`` and the ITCM-write tests
 (``itcm_redirect_resident``, ``loop_break_overlay``, ``loop_exit_dma_redirect``,
 ``halt_patch`` and others) check this with ``make test``.

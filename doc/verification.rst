@@ -219,7 +219,7 @@ without DMA and under FIXED bursts of 16 word beats to a spare line in
 either ITCM bank. Every outer pass after the first must take 82 cycles, the
 last one up to the packet after the loop.
 
-Nine more tests place moves to LS where a pass runs from fetch and time
+Ten more tests place moves to LS where a pass runs from fetch and time
 every step from the commit trace, between two packets in address order,
 across a back-edge and out of the loop, at zero cycles. Most also stamp
 their passes with CYCLO. ``loop_ls_move_inner_overflow`` moves LS1 in p25 of
@@ -243,7 +243,11 @@ the first move and after each return is timed under the wait.
 moves LS0 in every pass, once 7 packets before a two-op end packet that
 reaches into the next line and once in p0 with a move of LE0 in p7 to 4
 packets past the old end, so the pass still reads the line after the old end
-line after F0 has gone back for the rest line.
+line after F0 has gone back for the rest line. ``loop_le_move_rest`` moves LE0
+after that steer under the same writes, once to a two-op end packet 4 packets
+past the old end, which reaches into the next line at some placements, and once
+in each of two packets of a pass, first 4 packets past the old end and then 8
+more, past the lines that F0 kept in front of the rest line.
 ``loop_ls_move_slot31`` moves LS0 in the 31st or 32nd packet of a 40-packet
 body, unguarded or guarded, and every pass must take 40 cycles. When the
 guard fails in one pass, the model decides that its 33rd packet raises loop
