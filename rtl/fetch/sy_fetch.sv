@@ -618,9 +618,9 @@ module sy_fetch
       f1_entry_q      <= '0;
       f1_pair_q       <= 1'b0;
     end else begin
-      fb_head_q   <= head_d + (drop_now ? drop[FB_AW-1:0] : '0);
-      fb_count_q  <= count_base + ((fetch_gnt && fetch_to_buffer) ? (FB_AW + 1)'(2) : '0) -
-                     (drop_now ? drop : '0);
+      fb_head_q   <= drop_now ? fb_head_q + drop[FB_AW-1:0] : head_d;
+      fb_count_q  <= drop_now ? fb_count_q - drop :
+                     count_base + ((fetch_gnt && fetch_to_buffer) ? (FB_AW + 1)'(2) : '0);
       f1_buffer_q <= fetch_gnt && (fetch_to_buffer || refill_take);
       for (int unsigned e = 0; e < FB_LINES; e++) begin
         if (f1_write[e]) begin

@@ -276,7 +276,7 @@ module sy_fetch_follow
 
   always_comb begin
     for (int n = 0; n < 2; n++) begin
-      end_match[n] = follow_run_ok_i[n] &&
+      end_match[n] = follow_ok_i[n] &&
           (early_line_i == follow_last_i[n] || early_line_i == follow_last_i[n] + LINE_AW'(1));
     end
     second_now = end_match & early_done & follow_again_i & (~{end_match[0], end_match[1]} | inner_i);
