@@ -413,7 +413,7 @@ module sy_fetch
   // follow requests. Once PA takes that back-edge, such a line is spent. A
   // pass that replays its head from the loop buffer pops nothing, so spent
   // lines can fill the buffer while F0 still has to fetch the rest of the
-  // pass. PA then pops one or two spent head lines, to make room for a pair.
+  // pass. F0 then drops one or two spent head lines, to make room for a pair.
   // The marks are set and cleared a cycle after the follow, the fill or the
   // truncation, from registers, to keep them off the F0 request paths. A
   // refill rewrites the same line in place and keeps them.
