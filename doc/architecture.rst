@@ -368,8 +368,8 @@ buffer.
 ``loop_ls_move_inner``, ``loop_ls_move_outer_inner``, ``loop_ls_move_nested``,
 ``loop_ls_move_both``, ``loop_ls_move_inner_overflow``, ``loop_ls_move_slot31``,
 ``loop_ls_move_first_dma``, ``loop_ls_move_early_rest``, ``loop_le_move_rest``,
-``loop_move_sweep``, ``loop_move_nested_pass``, ``loop_le_move_branch``, ``loop_return_*``,
-``loop_overflow_*`` and the ITCM-write tests
+``loop_move_sweep``, ``loop_move_nested_pass``, ``loop_le_move_branch``,
+``loop_return_*``, ``loop_overflow_*`` and the ITCM-write tests
 (``itcm_redirect_resident``, ``loop_break_overlay``, ``loop_exit_dma_redirect``,
 ``halt_patch`` and others) check this with ``make test``.
 
