@@ -77,6 +77,7 @@ module sy_fetch
   logic [ LINE_AW-1:0]              target_line;
   logic [         1:0]              follow_plain_ok;
   logic [         1:0]              follow_ret_ok;
+  logic [         1:0]              follow_run_ok;
   logic [         1:0][LINE_AW-1:0] follow_end;
   logic [         1:0][LINE_AW-1:0] follow_last;
   logic [         1:0][LINE_AW-1:0] follow_start;
@@ -98,6 +99,11 @@ module sy_fetch
   logic [         1:0]              rest_new;
   logic [         1:0]              follow_keep;
   logic [         1:0]              inner;
+  logic [         1:0][FB_LINES-1:0] fb_pass_q;  // the last line before a followed pass of loop n
+  logic [         1:0]              pass_live;
+  logic [         1:0][LINE_AW-1:0] pass_line;
+  logic [     FB_AW:0]              drop;  // spent head lines to drop while PA reads the loop buffer
+  logic                             lb_read;
   logic                             follow_hold;  // F0 waits at the end lines of the next pass
   logic                             rest_wait;
   logic [ LINE_AW-1:0]              steer_wait_line;
@@ -117,15 +123,18 @@ module sy_fetch
       .fb_data_i      (fb_data_q),
       .fb_head_i      (fb_head_q),
       .fb_count_i     (fb_count_q),
+      .fb_pass_i      (fb_pass_q[0] | fb_pass_q[1]),
       .fetch_line_i   (fetch_line_q),
       .run_i          (run_q),
       .pop_o          (pop),
+      .lb_read_o      (lb_read),
       .resteer_o      (resteer),
       .resteer_line_o (resteer_line),
       .target_fetch_o (target_fetch),
       .target_line_o  (target_line),
       .follow_ok_o    (follow_plain_ok),
       .follow_ret_ok_o(follow_ret_ok),
+      .follow_run_ok_o(follow_run_ok),
       .follow_end_o   (follow_end),
       .follow_last_o  (follow_last),
       .follow_start_o (follow_start),
@@ -197,6 +206,8 @@ module sy_fetch
   logic [  FB_AW-1:0] keep_entry;
   logic [  FB_AW-1:0] keep_ahead;
   logic [LINE_AW-1:0] line_after;
+  logic [        1:0] follow_new;
+  logic [        1:0] follow_fill;
 
   assign branch_taken = commit_i.valid && commit_i.br_taken;
   assign target_now   = target_fetch && !redirect_i.valid;
@@ -293,6 +304,7 @@ module sy_fetch
       .fb_count_i     (fb_count_q),
       .follow_ok_i    (follow_plain_ok),
       .follow_ret_ok_i(follow_ret_ok),
+      .follow_run_ok_i(follow_run_ok),
       .follow_end_i   (follow_end),
       .follow_last_i  (follow_last),
       .follow_start_i (follow_start),
@@ -324,6 +336,10 @@ module sy_fetch
       .line_after_o   (line_after),
       .keep_now_o     (keep_now),
       .keep_entry_o   (keep_entry),
+      .follow_new_o   (follow_new),
+      .follow_fill_o  (follow_fill),
+      .pass_live_i    (pass_live),
+      .pass_line_i    (pass_line),
       .commit_i       (commit_i),
       .redirect_i     (redirect_i)
   );
@@ -420,6 +436,150 @@ module sy_fetch
                   (FB_AW + 1)'(refill_entry + FB_AW'(1) - fb_head_q) < fb_count_q;
   end
 
+  // SPENT LINES
+  // When F0 follows a back-edge of loop n, every line then in the buffer
+  // belongs to the pass before it, and so does the pair of end lines that a
+  // follow requests. Once PA takes that back-edge, such a line is spent. A
+  // pass that replays its head from the loop buffer pops nothing, so spent
+  // lines can fill the buffer while F0 still has to fetch the rest of the
+  // pass. F0 then drops one or two spent head lines, to make room for a pair.
+  // The marks are set and cleared a cycle after the follow, the fill or the
+  // truncation, from registers, to keep them off the F0 request paths. A
+  // refill rewrites the same line in place and keeps them.
+  logic [         1:0][FB_LINES-1:0] fb_mark_q;  // in the buffer when loop n was followed
+  logic [FB_LINES-1:0]               fb_spent_q;
+  logic [         1:0]               follow_ev_q;  // loop n was followed in the last cycle
+  logic                              keep_ev_q;  // by an early steer
+  logic                              end_ev_q;  // by the fill of its end lines
+  logic                              pend_ev_q;  // by a pend fill after other lines
+  logic                              fill_q;
+  logic                              wipe_q;  // the buffer was flushed or truncated
+  logic                              regain_q;  // F0 had no room for a pair that it wanted
+  logic                              stuck;
+  logic [FB_LINES-1:0]               in_use;
+  logic [FB_LINES-1:0]               f1_pair;
+  logic [FB_LINES-1:0]               ev_mark;
+  logic [   FB_AW-1:0]               ev_entry;
+  logic                              ev_pass;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      follow_ev_q <= '0;
+      keep_ev_q   <= 1'b0;
+      end_ev_q    <= 1'b0;
+      pend_ev_q   <= 1'b0;
+      fill_q      <= 1'b0;
+      wipe_q      <= 1'b0;
+    end else begin
+      follow_ev_q <= follow_new;
+      keep_ev_q   <= keep_now;
+      end_ev_q    <= |follow_fill;
+      pend_ev_q   <= pend_now && count_base != '0;
+      fill_q      <= fetch_gnt && fetch_to_buffer;
+      wipe_q      <= flush || truncate || rest_now;
+    end
+  end
+
+  always_comb begin
+    logic [FB_AW-1:0] rel;
+    logic [FB_AW-1:0] keep_rel;
+    keep_rel = keep_entry - fb_head_q;
+    for (int unsigned e = 0; e < FB_LINES; e++) begin
+      rel        = FB_AW'(e) - fb_head_q;
+      in_use[e]  = (FB_AW + 1)'(rel) < fb_count_q;
+      f1_pair[e] = fill_q && (FB_AW'(e) == f1_entry_q || FB_AW'(e) == f1_entry_q + FB_AW'(1));
+      ev_mark[e] = in_use[e] && (keep_ev_q ? rel <= keep_rel : !(pend_ev_q && f1_pair[e]));
+    end
+  end
+
+  // The last line before a followed pass is the last line that an early
+  // steer keeps, the second line of the end pair of a follow, or the line
+  // before the pair of a pend follow.
+  always_comb begin
+    ev_entry = keep_entry;
+    ev_pass  = keep_ev_q;
+    if (!keep_ev_q && end_ev_q) begin
+      ev_entry = f1_entry_q + FB_AW'(1);
+      ev_pass  = fill_q;
+    end else if (!keep_ev_q && pend_ev_q) begin
+      ev_entry = f1_entry_q - FB_AW'(1);
+      ev_pass  = fill_q;
+    end
+    ev_pass = ev_pass && in_use[ev_entry];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    logic [1:0][FB_LINES-1:0] mark;
+    logic [1:0][FB_LINES-1:0] pass;
+    logic [FB_LINES-1:0]      spent;
+    if (!rst_ni) begin
+      fb_mark_q  <= '0;
+      fb_spent_q <= '0;
+      fb_pass_q  <= '0;
+    end else begin
+      mark  = wipe_q ? '0 : fb_mark_q;
+      pass  = wipe_q ? '0 : fb_pass_q;
+      spent = wipe_q ? '0 : fb_spent_q & ~f1_pair;
+      for (int n = 0; n < 2; n++) begin
+        mark[n] = mark[n] & ~f1_pair;
+        pass[n] = pass[n] & ~f1_pair;
+        if (follow_ev_q[n]) begin
+          mark[n] = ev_mark;
+          pass[n] = ev_pass ? FB_LINES'(1) << ev_entry : '0;
+        end
+        if (rearm[n]) begin
+          spent   = spent | mark[n];
+          mark[n] = '0;
+          pass[n] = '0;
+        end
+      end
+      fb_mark_q  <= mark;
+      fb_pass_q  <= pass;
+      fb_spent_q <= spent;
+    end
+  end
+
+  // F0 wants a pair for the buffer, sequential or a followed back-edge, and
+  // has no room. A moved boundary, a refill and the vector line go first.
+  assign stuck = run_q && !redirect_i.valid && !seq_room && !vec_new && !vec_pend_q && !jump &&
+                 !steer_wait && !refill_want && (pend_follow || !follow_hold);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      regain_q <= 1'b0;
+    end else begin
+      regain_q <= stuck && !flush && !truncate;
+    end
+  end
+
+  // They are dropped only while PA reads the loop buffer and pops nothing.
+  logic drop_now;
+
+  assign drop_now = lb_read && run_q && !resteer && !flush && !truncate && !rest_now && drop != '0;
+
+  always_comb begin
+    drop = '0;
+    if (regain_q && !steer_wait && !wipe_q && fb_count_q > (FB_AW + 1)'(FB_LINES - 2) &&
+        fb_spent_q[fb_head_q]) begin
+      drop = (FB_AW + 1)'(1);
+      if (fb_count_q == (FB_AW + 1)'(FB_LINES) && fb_spent_q[fb_head_q+FB_AW'(1)]) begin
+        drop = (FB_AW + 1)'(2);
+      end
+    end
+  end
+
+  // Whether the last line before the followed pass of loop n is still in the
+  // buffer, and which line it is, for the follow across a move to LE.
+  always_comb begin
+    for (int n = 0; n < 2; n++) begin
+      pass_live[n] = |(fb_pass_q[n] & in_use);
+      pass_line[n] = '0;
+      for (int unsigned e = 0; e < FB_LINES; e++) begin
+        pass_line[n] |= {LINE_AW{fb_pass_q[n][e] && in_use[e]}} & fb_tag_q[e];
+      end
+    end
+  end
+
   // DMA WRITE MARKS
   // A DMA write marks every copy of its line, including one whose data is
   // still on its way. A copy read before a taken branch commits serves on
@@ -487,8 +647,9 @@ module sy_fetch
       f1_entry_q      <= '0;
       f1_pair_q       <= 1'b0;
     end else begin
-      fb_head_q   <= head_d;
-      fb_count_q  <= count_base + ((fetch_gnt && fetch_to_buffer) ? (FB_AW + 1)'(2) : '0);
+      fb_head_q   <= drop_now ? fb_head_q + drop[FB_AW-1:0] : head_d;
+      fb_count_q  <= drop_now ? fb_count_q - drop :
+                     count_base + ((fetch_gnt && fetch_to_buffer) ? (FB_AW + 1)'(2) : '0);
       f1_buffer_q <= fetch_gnt && (fetch_to_buffer || refill_take);
       for (int unsigned e = 0; e < FB_LINES; e++) begin
         if (f1_write[e]) begin
@@ -665,6 +826,8 @@ module sy_fetch
   `SY_ASSERT_NEVER(idle_with_packet, idle_o && pkt_o.valid)
   `SY_ASSERT_NEVER(mark_with_fetch, dma_write && fetch_gnt)
   `SY_ASSERT_NEVER(refill_with_allocation, refill_take && fetch_to_buffer)
+  `SY_ASSERT(one_pass_line, $onehot0(fb_pass_q[0] & in_use) && $onehot0(fb_pass_q[1] & in_use))
+  `SY_ASSERT(drop_within_buffer, drop < fb_count_q || drop == '0)
   `SY_COVER(dead_copy_refilled, fetch_gnt && refill_take)
   `SY_COVER(moved_boundary_fetched, fetch_gnt && steer_now && !target_now)
   `SY_COVER(fetch_waits_for_back_edge, follow_hold && run_q && seq_room && !early_req)

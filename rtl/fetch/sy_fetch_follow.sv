@@ -20,6 +20,7 @@ module sy_fetch_follow
     // hints from PA
     input logic [1:0] follow_ok_i,
     input logic [1:0] follow_ret_ok_i,
+    input logic [1:0] follow_run_ok_i,  // follow_ok_i without its flush term, for what a flush stops
     input logic [1:0][LINE_AW-1:0] follow_end_i,
     input logic [1:0][LINE_AW-1:0] follow_last_i,
     input logic [1:0][LINE_AW-1:0] follow_start_i,
@@ -52,8 +53,12 @@ module sy_fetch_follow
     output logic [LINE_AW-1:0] line_after_o,
     output logic keep_now_o,  // the steer keeps the lines up to keep_entry_o
     output logic [FB_AW-1:0] keep_entry_o,
+    output logic [1:0] follow_new_o,  // F0 follows a back-edge of loop n now
+    output logic [1:0] follow_fill_o,  // by the pair of its end lines, the start comes next
+    input logic [1:0] pass_live_i,  // the last line before the followed pass is in the buffer
+    input logic [1:0][LINE_AW-1:0] pass_line_i,
     // pipeline
-    // Only the branch fields of the commit bundle are read here.
+    // Only the branch and control-register fields of the commit bundle are read here.
     /* verilator lint_off UNUSEDSIGNAL */
     input commit_t commit_i,
     input redirect_t redirect_i
@@ -136,7 +141,7 @@ module sy_fetch_follow
     end else if (redirect_i.valid || resteer_i || steer_i || branch_taken || rest_drop_i) begin
       early_want_q <= '0;
     end else begin
-      early_want_q <= early_want & follow_ok_i & ~follow_seen & ~rearm_i &
+      early_want_q <= early_want & follow_run_ok_i & ~follow_seen & ~rearm_i &
                       ~({1'b0, keep_now} << keep_loop_q);
     end
   end
@@ -155,7 +160,7 @@ module sy_fetch_follow
         early_entry = entry;
       end
     end
-    early_ok = |early_want && found && follow_ok_i[early_loop] &&
+    early_ok = |early_want && found && follow_run_ok_i[early_loop] &&
                !follow_seen[early_loop] && !steer_q && !keep_end_q && !steer_i && !rest_steer_i &&
                !redirect_i.valid && !resteer_i && !branch_taken;
   end
@@ -249,11 +254,11 @@ module sy_fetch_follow
 
   assign pend_base = (redirect_i.valid || resteer_i) ? 2'b00 : pend_q;
   assign pend_live = steer_now_i ? 2'b00 : pend_base;
-  assign pend_go = pend_base & (rearm_i | release_q) & follow_ok_i;
+  assign pend_go = pend_base & (rearm_i | release_q) & follow_run_ok_i;
   assign pend_loop = !pend_go[0];
   assign pend_o = |pend_go;
   assign pend_line_o = follow_start_i[pend_loop];
-  assign hold_o = |(pend_base & follow_ok_i);
+  assign hold_o = |(pend_base & follow_run_ok_i);
   assign early_done = early_followed | ({1'b0, pend_now_i} << pend_loop) |
                       ({1'b0, keep_steer} << keep_loop_q);
 
@@ -286,9 +291,9 @@ module sy_fetch_follow
       release_q <= '0;
     end else begin
       pend_q    <= ((pend_live & ~pend_taken & {2{!target_now_i}}) | (second_now & pend_taken)) &
-                   follow_ok_i;
+                   follow_run_ok_i;
       release_q <= pend_live & (rearm_i | release_q) & ~pend_taken & {2{!target_now_i}} &
-                   follow_ok_i;
+                   follow_run_ok_i;
     end
   end
 
@@ -327,13 +332,51 @@ module sy_fetch_follow
   assign new_follow = (follow_now & {2{fill_i}}) |
                       (({1'b0, pend_now_i} << pend_loop) & {2{fill_i && !target_now_i}}) |
                       ({1'b0, keep_now} << keep_loop_q);
+  assign follow_new_o = new_follow;
+  assign follow_fill_o = follow_now & {2{fill_i}};
+
+  // A move to LE ends the rest hint, but the copies that F0 has fetched for
+  // the next pass stay valid while the new end line lies at or before the
+  // last line in front of them, which the end packet then pops no further.
+  // F0 keeps the record of that follow up to the back-edge, so that PA does
+  // not steer it back to the rest line there. Every move to LE or LC of the
+  // loop judges the record again, and it ends once those lines are gone.
+  logic [1:0] end_keep_q;
+  logic [1:0] end_keep;
+  logic [1:0] end_keep_set;
+  logic [1:0] end_keep_drop;
+
+  always_comb begin
+    for (int n = 0; n < 2; n++) begin
+      logic le_move;
+      logic lc_move;
+      le_move = commit_i.valid && commit_i.creg_we && commit_i.creg == (n == 0 ? CR_LE0 : CR_LE1);
+      lc_move = commit_i.valid && commit_i.creg_we && commit_i.creg == (n == 0 ? CR_LC0 : CR_LC1);
+      end_keep_set[n] = le_move && follow_seen[n] && (follow_again_i[n] || end_keep_q[n]) &&
+                        pass_live_i[n] &&
+                        pass_line_i[n] - commit_i.creg_data[LINE_SHIFT+:LINE_AW] <
+                        LINE_AW'(FB_LINES);
+      end_keep_drop[n] = le_move || lc_move || rearm_i[n] || !pass_live_i[n] || new_follow[1-n];
+    end
+  end
+
+  assign end_keep = (redirect_i.valid || resteer_i || steer_now_i || branch_taken || rest_drop_i) ?
+                    2'b00 : (end_keep_q & ~end_keep_drop) | end_keep_set;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      end_keep_q <= '0;
+    end else begin
+      end_keep_q <= end_keep;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       followed_q <= '0;
     end else begin
-      followed_q <= ((followed & ~{new_follow[0], new_follow[1]}) | new_follow) &
-                    (follow_ok | follow_keep_i);
+      followed_q <= ((followed & ~{new_follow[0], new_follow[1]} & ~(end_keep_q & rearm_i)) |
+                     new_follow) & (follow_ok | follow_keep_i | end_keep);
     end
   end
 
