@@ -28,6 +28,7 @@ module sy_fetch_loop
     input logic move_i,  // pre-decoded move to a loop register
     input logic move_n_i,
     input logic move_start_i,  // the move writes LS and has no guard
+    input logic move_guarded_start_i,  // the move writes LS and has a guard
     input logic jump_i,  // a pre-decoded B left PA in the last cycle
     input logic [XLEN-1:0] jump_dest_i,
     // decisions for the packet
@@ -47,6 +48,10 @@ module sy_fetch_loop
     output logic slot_free_o,
 
     output logic restart_o,  // a moved start waits for the back-edge, nothing is captured
+    output logic stand_in_o,  // a capture only stands in for fetch, the pass records nothing
+    output logic fetch_pass_o,  // the pass reads no recorded packet
+    output logic discard_o,  // a move to LS commits, the captures behind it record nothing
+    input logic stale_i,  // the slot of the packet holds words that fetch no longer reads
     output logic hold_o,  // a setup or loop-register move is in flight
     // F0
     output logic [1:0] follow_ok_o,  // no return commits this cycle
@@ -89,6 +94,7 @@ module sy_fetch_loop
   logic move_flight;
   logic start_flight;  // an unguarded move to LS has left PA and not committed
   logic start_flight_n;
+  logic guard_flight;  // a guarded move to LS has left PA and not committed
   logic start_moved;
   logic end_moved;
   logic restart_q;  // a start moved, the pass runs on to its end
@@ -109,6 +115,8 @@ module sy_fetch_loop
   logic [1:0] body_held;
   logic ret;
   logic [1:0] ret_fresh;
+  logic restore_q;  // a return goes on at the position an entry kept
+  logic [SP_W-1:0] restore_slot_q;
 
   // LOOP WINDOWS
   // While a setup is provisional, the copies it may fall back to still see
@@ -217,10 +225,13 @@ module sy_fetch_loop
   // A packet past the last slot waits for the moves in flight as well,
   // because one of them may be a move to LS, after which it raises no overflow.
   // It need not wait for an unguarded move to LS, which commits before it or
-  // is discarded with it.
+  // is discarded with it. A packet whose slot is stale waits for a guarded
+  // move to LS in flight, because it comes from fetch if the move commits and
+  // from the slot if not.
   assign stall_o = |(end_hit & (hold_q | ~{loop_q[1].known, loop_q[0].known})) || |old_end_hit ||
                    (setup_i && pend_count_q[setup_n_i] == 2'd2) || move_wait ||
-                   (in_region && !slot_free && !no_record && move_flight);
+                   (in_region && !slot_free && !no_record && move_flight) ||
+                   (in_region && stale_i && guard_flight && !fetch_pass_o);
 
   assign count_write_o = count_write;
   assign count_o = count_dec;
@@ -404,6 +415,9 @@ module sy_fetch_loop
         slot_d = slot_q + SP_W'(1);
       end
     end
+    if (restore_q) begin
+      slot_d = restore_slot_q;
+    end
     if (flush_i) begin
       slot_d = flush_keep_i ? kept.slot : '0;
     end
@@ -451,6 +465,63 @@ module sy_fetch_loop
 
   assign kept = (seq_i != restart_seq_i) ? place_q[restart_seq_i[FLIGHT_W-1:0]] : place;
 
+  // CAPTURE POSITION ACROSS A HANDLER
+  // A return into a body goes on at the capture position of the packet that
+  // the entry discarded, so that the stand-ins of an inner loop in that pass
+  // take the slots of its recorded passes. Two entries cover a nested
+  // handler. Every return drops the youngest entry, or both when it matches
+  // the older one, and a return that matches none keeps the pointer.
+  localparam int unsigned PC_W = $clog2(ITCM_BYTES);
+
+  typedef struct packed {
+    logic                        valid;
+    logic [PC_W-1:2]             pc;
+    logic [SP_W-1:0]             slot;
+    logic [1:0][LOOP_SLOT_W-1:0] start_slot;
+  } entry_place_t;
+
+  entry_place_t [1:0]                  entry_q;
+  logic         [1:0]                  entry_match;
+  logic         [1:0][LOOP_SLOT_W-1:0] restore_start_q;
+
+  always_comb begin
+    for (int i = 0; i < 2; i++) begin
+      entry_match[i] = entry_q[i].valid && commit_i.br_target[PC_W-1:2] == entry_q[i].pc;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_q         <= '0;
+      restore_q       <= 1'b0;
+      restore_slot_q  <= '0;
+      restore_start_q <= '0;
+    end else begin
+      restore_q <= ret && suspend && |entry_match && !flush_i;
+      if (entry_match[0]) begin
+        restore_slot_q  <= entry_q[0].slot;
+        restore_start_q <= entry_q[0].start_slot;
+      end else begin
+        restore_slot_q  <= entry_q[1].slot;
+        restore_start_q <= entry_q[1].start_slot;
+      end
+      if (flush_i && flush_vec_i) begin
+        entry_q[1] <= entry_q[0];
+        entry_q[0] <= '{
+            valid: 1'b1,
+            pc: resume_pc_i[PC_W-1:2],
+            slot: kept.slot,
+            start_slot: kept.start_slot
+        };
+      end else if (ret && entry_match[1] && !entry_match[0]) begin
+        entry_q <= '0;
+      end else if (ret) begin
+        entry_q[0]       <= entry_q[1];
+        entry_q[1].valid <= 1'b0;
+      end
+    end
+  end
+
   // LOOP REGISTERS
   sy_fetch_loop_state u_state (
       .clk_i             (clk_i),
@@ -473,6 +544,7 @@ module sy_fetch_loop
       .move_i            (move_i),
       .move_n_i          (move_n_i),
       .move_start_i      (move_start_i),
+      .move_guarded_start_i(move_guarded_start_i),
       .commit_i          (commit_i),
       .ret_i             (ret),
       .suspend_i         (unfollowed & {2{suspend}}),
@@ -482,6 +554,8 @@ module sy_fetch_loop
       .flush_i           (flush_i),
       .flush_vec_i       (flush_vec_i),
       .flush_keep_i      (flush_keep_i),
+      .restore_i         (restore_q),
+      .restore_slot_i    (restore_start_q),
       .keep_started_i    (kept.started),
       .keep_slot_i       (kept.start_slot),
       .loop_state_i      (loop_state_i),
@@ -495,7 +569,8 @@ module sy_fetch_loop
       .move_wait_o       (move_wait),
       .move_flight_o     (move_flight),
       .start_flight_o    (start_flight),
-      .start_flight_n_o  (start_flight_n)
+      .start_flight_n_o  (start_flight_n),
+      .guard_flight_o    (guard_flight)
   );
 
   // FETCH STREAM MARK
@@ -605,16 +680,16 @@ module sy_fetch_loop
   end
 
 
-  // An inner loop that runs in the rest of the pass still records its own
-  // passes at the capture pointer, so that its back-edges replay them.
+  // An inner loop that runs in the rest of the pass, or in an outer pass that
+  // records nothing, records nothing either. It still leaves stand-ins for
+  // fetch at the capture pointer, the slots that it has in a recorded pass,
+  // so that its back-edges read them. The pass raises no overflow until the
+  // outer back-edge, so a stand-in is left only while a slot is free.
   logic inner_kept;
 
   assign inner_kept = restart_n_q == outer && (in_body[!restart_n_q] || start_hit[!restart_n_q]);
   // A packet past the last slot that leaves behind an unguarded move to LS
-  // runs after its commit, so it raises no overflow either. Nor does an inner
-  // packet in an outer pass that records nothing, which is captured only
-  // while a slot is free, because that pass raises no overflow until the
-  // outer back-edge.
+  // runs after its commit, so it raises no overflow either.
   logic past_move;
   logic [1:0] free_inner;
   logic inner_full;
@@ -626,6 +701,9 @@ module sy_fetch_loop
   assign past_move = in_region && !slot_free && start_flight;
   assign no_record = unrecorded || past_move || inner_full;
   assign restart_o = no_record;
+  assign stand_in_o = |free_inner;
+  assign fetch_pass_o = restart_q || suspend_q || |held_unrecorded || start_flight;
+  assign discard_o = start_moved;
   assign steer_o = steer;
   assign steer_line_o = commit_i.creg_data[LINE_SHIFT+:LINE_AW];
 
@@ -841,6 +919,8 @@ module sy_fetch_loop
   `SY_COVER(inner_start_at_pointer, emit_i && |(any_start & held_unrecorded) && !slot_zero)
   `SY_COVER(inner_recorded_after_move, emit_i && restart_q && inner_kept && !buffered_i)
   `SY_COVER(past_last_slot_behind_move, emit_i && past_move)
+  `SY_COVER(return_restores_position, restore_q)
+  `SY_ASSERT_NEVER(restore_under_packet, restore_q && emit_i && (in_region || |counted))
   `SY_COVER(rest_followed_ahead, |(rest_hint_q & follow_ok_o))
   `SY_COVER(unrecorded_back_edge_steers, unrecorded_back)
   `SY_COVER(inner_rest_steers, rest_pass && !back_loop && outer)

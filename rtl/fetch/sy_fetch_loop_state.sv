@@ -27,6 +27,7 @@ module sy_fetch_loop_state
     input logic move_i,
     input logic move_n_i,
     input logic move_start_i,
+    input logic move_guarded_start_i,
     // committed packet and its effects on the loop buffer
     // The branch fields of the commit bundle are used by packet assembly.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -40,6 +41,8 @@ module sy_fetch_loop_state
     input logic flush_i,
     input logic flush_vec_i,
     input logic flush_keep_i,  // the capture position survives it
+    input logic restore_i,  // a return goes on at the start slots of the packet an entry discarded
+    input logic [1:0][LOOP_SLOT_W-1:0] restore_slot_i,
     input logic [1:0] keep_started_i,  // the position to keep
     input logic [1:0][LOOP_SLOT_W-1:0] keep_slot_i,
     input loop_state_t loop_state_i,
@@ -54,7 +57,8 @@ module sy_fetch_loop_state
     output logic move_wait_o,  // the packet in PA waits for a move
     output logic move_flight_o,  // a loop-register move has left PA and not committed
     output logic start_flight_o,  // and one of them is an unguarded move to LS
-    output logic start_flight_n_o  // of this loop, the youngest if several
+    output logic start_flight_n_o,  // of this loop, the youngest if several
+    output logic guard_flight_o  // a guarded move to LS has left PA and not committed
 );
 
   fetch_loop_t [1:0] loop_q;
@@ -80,6 +84,8 @@ module sy_fetch_loop_state
   logic [MOVE_WIN-1:0] move_flight_d;
   logic [MOVE_WIN-1:0] start_flight_q;  // the unguarded moves to LS among them
   logic [MOVE_WIN-1:0] start_flight_d;
+  logic [MOVE_WIN-1:0] guard_flight_q;  // and the guarded ones
+  logic [MOVE_WIN-1:0] guard_flight_d;
   logic                start_flight_n_q;
 
   always_comb begin
@@ -146,6 +152,7 @@ module sy_fetch_loop_state
     hold_seq_d     = hold_seq_q;
     move_flight_d  = move_flight_q;
     start_flight_d = start_flight_q;
+    guard_flight_d = guard_flight_q;
 
     // decisions of the packet leaving PA, on every copy they concern
     if (emit_i) begin
@@ -274,10 +281,12 @@ module sy_fetch_loop_state
     if (commit_i.valid) begin
       move_flight_d[commit_i.seq[MOVE_AW-1:0]]  = 1'b0;
       start_flight_d[commit_i.seq[MOVE_AW-1:0]] = 1'b0;
+      guard_flight_d[commit_i.seq[MOVE_AW-1:0]] = 1'b0;
     end
     if (emit_i && move_i) begin
       move_flight_d[seq_i[MOVE_AW-1:0]]  = 1'b1;
       start_flight_d[seq_i[MOVE_AW-1:0]] = move_start_i;
+      guard_flight_d[seq_i[MOVE_AW-1:0]] = move_guarded_start_i;
     end
 
     // A return into a body records nothing until the next back-edge of the
@@ -289,6 +298,12 @@ module sy_fetch_loop_state
           loop_d[n].started = 1'b0;
           loop_d[n].body    = 1'b0;
         end
+      end
+    end
+
+    if (restore_i) begin
+      for (int n = 0; n < 2; n++) begin
+        loop_d[n].slot = restore_slot_i[n];
       end
     end
 
@@ -325,6 +340,7 @@ module sy_fetch_loop_state
       hold_d         = flush_vec_i ? 2'b11 : 2'b00;
       move_flight_d  = '0;
       start_flight_d = '0;
+      guard_flight_d = '0;
     end
   end
 
@@ -339,6 +355,7 @@ module sy_fetch_loop_state
       hold_seq_q       <= '0;
       move_flight_q    <= '0;
       start_flight_q   <= '0;
+      guard_flight_q   <= '0;
       start_flight_n_q <= 1'b0;
     end else begin
       loop_q         <= loop_d;
@@ -350,6 +367,7 @@ module sy_fetch_loop_state
       hold_seq_q     <= hold_seq_d;
       move_flight_q  <= move_flight_d;
       start_flight_q <= start_flight_d;
+      guard_flight_q <= guard_flight_d;
       if (emit_i && move_i && move_start_i) begin
         start_flight_n_q <= move_n_i;
       end
@@ -364,6 +382,7 @@ module sy_fetch_loop_state
   assign move_flight_o    = |move_flight_q;
   assign start_flight_o   = |start_flight_q;
   assign start_flight_n_o = start_flight_n_q;
+  assign guard_flight_o   = |guard_flight_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

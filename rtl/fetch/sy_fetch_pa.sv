@@ -18,11 +18,15 @@ module sy_fetch_pa
     input logic [FB_LINES-1:0][LINE_AW-1:0] fb_tag_i,
     input logic [FB_LINES-1:0] fb_data_valid_i,
     input logic [FB_LINES-1:0] fb_dead_i,
+    input logic [FB_LINES-1:0] fb_written_i,  // the DMA wrote the line after its fetch
     input logic [FB_LINES-1:0][LINE_W-1:0] fb_data_i,
     input logic [FB_AW-1:0] fb_head_i,
     input logic [FB_AW:0] fb_count_i,
     input logic [LINE_AW-1:0] fetch_line_i,  // next line F0 fetches in sequence
     input logic run_i,
+    // DMA writes into the ITCM
+    input logic dma_write_i,
+    input logic [LINE_AW-1:0] dma_line_i,
     output logic [FB_AW:0] pop_o,  // head lines the packet left behind
     output logic resteer_o,  // refetch from resteer_line_o
     output logic [LINE_AW-1:0] resteer_line_o,
@@ -180,6 +184,14 @@ module sy_fetch_pa
   logic                         lb_next_ok;
 
   logic                         restart;
+  logic                         stand_in;
+  logic                         fetch_pass;
+  logic                         discard;
+  logic                         lb_recorded;
+  logic                         lb_kept;
+  logic                         lb_stale;
+  logic                         lb_busy;
+  logic                         capture_written;
   logic                         loop_hold;
   logic                         lb_tail;
   logic                         slot_zero;
@@ -201,12 +213,17 @@ module sy_fetch_pa
       .rst_ni(rst_ni),
 
       .flush_i        (redirect_i.valid),
+      .discard_i      (discard),
       .commit_i       (commit_i.valid),
       .commit_seq_i   (commit_i.seq[FLIGHT_W-1:0]),
       .redirect_i     (landed || redirect_i.valid),
       .hold_i         (loop_hold || restart),
       .loop_state_i   (loop_state_i),
+      .dma_write_i    (dma_write_i),
+      .dma_line_i     (dma_line_i),
       .capture_i      (capture),
+      .capture_record_i (!stand_in),
+      .capture_written_i(capture_written),
       .capture_slot_i (cur_slot[LOOP_SLOT_W-1:0]),
       .capture_ops_i  (src_ops),
       .capture_count_i(src_count),
@@ -215,6 +232,7 @@ module sy_fetch_pa
       .pc_tag_i       (pc_q[2+:TAG_W]),
       .region_i       (in_region),
       .trace_i        (lb_tail),
+      .fetch_pass_i   (fetch_pass),
       .slot_i         (slot_reg),
       .slot_zero_i    (slot_zero),
       .hit_o          (lb_hit),
@@ -222,6 +240,10 @@ module sy_fetch_pa
       .count_o        (lb_count),
       .long_o         (lb_long),
       .next_ok_o      (lb_next_ok),
+      .recorded_o     (lb_recorded),
+      .kept_o         (lb_kept),
+      .stale_o        (lb_stale),
+      .busy_o         (lb_busy),
       .first_ops_o    (first_ops),
       .first_count_o  (first_count),
       .rest_ops_o     (rest_ops),
@@ -243,6 +265,18 @@ module sy_fetch_pa
   end
 
   assign avail  = lb_hit || fifo_ok;
+
+  // A capture from a copy that the DMA wrote after its fetch holds old words.
+  always_comb begin
+    capture_written = 1'b0;
+    for (int unsigned e = 0; e < FB_LINES; e++) begin
+      if (fb_written_i[e] && (fb_tag_i[e] == pc_line ||
+                              (crosses && fb_tag_i[e] == pc_line + LINE_AW'(1)))) begin
+        capture_written = 1'b1;
+      end
+    end
+  end
+
   assign seq_pc = pc_q + {{(XLEN - CNT_W - 2) {1'b0}}, src_count, 2'b00};
 
   // PRE-DECODE
@@ -258,6 +292,7 @@ module sy_fetch_pa
   logic            is_loop_move;
   logic            move_n;
   logic            move_start;
+  logic            move_guarded_start;
 
   sy_fetch_predecode #(
       .ISSUE_W   (ISSUE_W),
@@ -289,7 +324,8 @@ module sy_fetch_pa
       .setup_count_o   (setup_count),
       .move_o          (is_loop_move),
       .move_n_o        (move_n),
-      .move_start_o    (move_start)
+      .move_start_o    (move_start),
+      .move_guarded_start_o(move_guarded_start)
   );
 
   // HARDWARE LOOPS
@@ -327,6 +363,7 @@ module sy_fetch_pa
       .move_i        (is_loop_move),
       .move_n_i      (move_n),
       .move_start_i  (move_start),
+      .move_guarded_start_i(move_guarded_start),
       .jump_i        (jump_q),
       .jump_dest_i   (branch_dest),
       .count_write_o (count_write),
@@ -344,6 +381,10 @@ module sy_fetch_pa
       .slot_free_o   (slot_free),
 
       .restart_o      (restart),
+      .stand_in_o     (stand_in),
+      .fetch_pass_o   (fetch_pass),
+      .discard_o      (discard),
+      .stale_i        (lb_stale),
       .hold_o         (loop_hold),
       .follow_ok_o    (follow_ok_o),
       .follow_ret_ok_o(follow_ret_ok_o),
@@ -425,12 +466,15 @@ module sy_fetch_pa
   logic [XLEN-1:0] pc_after;
   fetch_pkt_t pkt_new;
 
-  assign emit_ok = run_i && !resteer_q && avail && !loop_stall;
+  assign emit_ok = run_i && !resteer_q && avail && !loop_stall && !lb_busy;
   assign emit = emit_ok && !redirect_i.valid && queue_count < Q_W'(Q_DEPTH) &&
                 !(branch_commit && remaining == 2'd0) &&
                 !(late_commit && remaining == 2'd1) && !late_pc_q;
   assign overflow = in_region && !lb_hit && !slot_free && !restart;
-  assign capture = emit && in_region && !lb_hit && slot_free && !restart;
+  // A recording pass records a stand-in that it reads as well. A stand-in
+  // never replaces a recording that a live loop covers.
+  assign capture = emit && in_region && slot_free && !restart &&
+                   (stand_in ? !lb_hit && !lb_kept : !lb_hit || !lb_recorded);
   assign pc_after = ((eff_left == 2'd1) ? eff_target : back ? back_pc : seq_pc) & PC_MASK;
 
   always_comb begin
@@ -481,7 +525,9 @@ module sy_fetch_pa
 
   // FETCH BUFFER CONTROL
   // A packet read from the loop buffer pops nothing, because a later copy of
-  // its line may sit behind lines that the loop exit still needs. A branch
+  // its line may sit behind lines that the loop exit still needs. Nor does a
+  // packet read from the fetch buffer in place of its stale slot, because the
+  // next pass needs its line again. A branch
   // target is the exception. The lines kept for its delay packets are dead,
   // and they would hold back the fetch of the start lines of a back-edge.
   // The landing of a branch is the redirect that ends the copies the DMA
@@ -510,7 +556,7 @@ module sy_fetch_pa
     end
   end
 
-  assign pop_o = (run_i && !resteer_q && (!lb_hit || at_target_q) && found) ?
+  assign pop_o = (run_i && !resteer_q && (!lb_hit || at_target_q) && !lb_stale && found) ?
                  (FB_AW + 1)'(hit_rel) : '0;
   // F0 may wait at the line that PA misses only for a back-edge that PA has
   // yet to reach, so PA fetches again rather than waiting for it.

@@ -37,7 +37,8 @@ module sy_fetch_predecode
     output logic [   XLEN-1:0] setup_count_o,
     output logic               move_o,            // MVC to LC, LS or LE
     output logic               move_n_o,
-    output logic               move_start_o       // and to LS without a guard
+    output logic               move_start_o,      // and to LS without a guard
+    output logic               move_guarded_start_o  // or to LS with one
 );
 
   // CONTROL OP
@@ -132,6 +133,8 @@ module sy_fetch_predecode
                      move_creg >= CR_LC0 && move_creg <= CR_LE1;
   assign move_n_o = move_creg >= CR_LC1;
   assign move_start_o = move_o && !ctl_op.gen && (move_creg == CR_LS0 || move_creg == CR_LS1);
+  assign move_guarded_start_o = move_o && ctl_op.gen &&
+                                (move_creg == CR_LS0 || move_creg == CR_LS1);
 
   // ASSERTIONS
 `ifndef SYNTHESIS
