@@ -152,7 +152,7 @@ words to regions that ran only new ones. ``halt_patch`` rewrites the code
 through the DMA port while the core is halted (``+halt_at`` with an address
 and a size), inside and outside a loop, and then resumes or steps.
 
-Four tests check the words that run where the loop buffer must not stand in
+Five tests check the words that run where the loop buffer must not stand in
 for fetch. In each the DMA rewrites a packet after a pass has run it, and a
 redirect follows the response before the pass that reads it again.
 ``loop_ls_move_new_words`` moves LS0 to its own value in p4 of passes 25 to
@@ -162,9 +162,12 @@ stores of p0 on the AXI master. ``loop_ls_move_inflight_words`` moves LS0
 only in the first pass, so the next pass must fetch the packets after the
 move. ``loop_unrecorded_inner_words`` sets up an inner loop in an outer pass
 that records nothing, after a move of the outer LS or an irq return, with a
-taken branch in every inner pass. ``loop_flush_capture_words`` takes an irq
-at the target of a branch that skips p6, and the discarded target must not
-replace p6 in its slot. When one fails, it prints the words that each
+taken branch in every inner pass. ``loop_unrecorded_inner_edges`` rewrites
+the first and the last packet of a 16-packet inner loop, in two lines, from
+the handler of an irq that returns into the head of an outer pass, and times
+every inner back-edge of that pass as well. ``loop_flush_capture_words`` takes
+an irq at the target of a branch that skips p6, and the discarded target must
+not replace p6 in its slot. When one fails, it prints the words that each
 rewritten packet ran in every pass, as run and as the model expects them.
 
 We time every back-edge of the tests around ITCM writes at zero cycles
