@@ -222,13 +222,49 @@ its own rather than the packet exception, so decode keeps its ops and
 ``sy_ctrl`` ranks an illegal op, a write collision or a misaligned access of
 the packet ahead of the overflow. A setup with count 0 runs in PA as a loop
 with count 1, and its end packet writes LC to the 0 that it already holds.
-Captures of packets that a flush discards are dropped, because those packets
-never ran. A halt keeps the capture position of the oldest discarded packet,
+A capture writes the loop buffer a cycle after the packet leaves PA, and it
+stays provisional until that packet commits. A flush undoes the captures of
+the packets it discards, because those packets never ran. A capture into an
+empty slot is dropped, and one that replaced another entry brings that entry
+back from an undo record (4 records, one per packet after PA), one record per
+cycle while PA waits. The commit of a move to LS ends recording for its pass,
+so it undoes the captures behind it in the same way, but only where they
+replaced a recording that a live loop covers. Every other capture behind the
+move stays as a stand-in (below), and PA runs on. A halt keeps the capture position of the oldest discarded packet,
 which PA stores by sequence tag for the packets in flight, and the flush that
 leaves the halt keeps it as well. The position includes the state of a pass
 after a move to LS, because a halt does not end that pass.
 
-Neither buffer follows DMA writes. We keep the copies as the rules of the
+Neither buffer follows DMA writes. A loop-buffer entry is either a recording,
+which a recording pass replays at its slot, or a stand-in for fetch. Stand-ins
+are left where the instruction set records nothing: by an inner loop in an
+outer pass that records nothing, and by the packets behind a move to LS. A
+recording pass that reads a stand-in records it, with its marks. A stand-in
+never replaces a recording that a live loop covers, so such a slot keeps its
+recording and that pass reads the packet from the fetch buffer. Each entry
+carries two marks:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mark
+     - Set by
+     - Cleared by
+   * - written
+     - a DMA write to a line of the packet (its own line, and the next one
+       when it crosses), or a capture from a fetch-buffer copy that the DMA
+       wrote after its fetch
+     - a capture into the slot
+   * - stale
+     - a redirect (a landing in PA or a flush) while written
+     - a capture into the slot
+
+A pass that records nothing (after a move to LS, from the move leaving PA
+when it has no guard, and after a return into a body, inner loops included)
+reads no stale entry, so it reads those packets from the fetch buffer. Behind a
+guarded move to LS in flight, a packet whose slot is stale waits for the
+commit, because the guard decides between the recording and fetch. A written
+stand-in goes at the next redirect. We keep the copies as the rules of the
 instruction set allow and drop them at the points the rules name:
 
 .. list-table::
@@ -242,9 +278,13 @@ instruction set allow and drop them at the points the rules name:
        every copy of its line, one whose data is still in F1 included)
      - the landing in PA of the first taken branch or return that commits
        after its fetch, or a flush
-   * - Loop-buffer entry that a committed live loop covers (LS up to LE
+   * - Loop-buffer recording that a committed live loop covers (LS up to LE
        modulo ITCM_BYTES)
-     - a pass reaches another packet at its slot
+     - a pass reaches another packet at its slot. It stands in for fetch
+       until it is stale
+   * - Loop-buffer stand-in that a committed live loop covers
+     - a recording pass reaches another packet at its slot, or the first
+       redirect after a DMA write to its lines
    * - Released loop-buffer entry (no committed live loop covers it)
      - the next redirect. Only the exit through the held trace reads it
 
@@ -263,10 +303,10 @@ the rest of a pass runs against the start before a move to LS.
 A move to LS is read in EX1, so F0 fetches the new start a cycle after the
 commit, below the side-buffer read of interrupt entry. With the move 4
 packets before the end packet the start reaches EX1 right after it. The
-rest of the pass runs from the loop buffer against the old start, without
+rest of the pass reads the slots against the old start as stand-ins, without
 capture, and the next pass is recorded from the slot of the new start. A
 setup of the inner loop in that rest does not end it, and the inner loop
-still records its own passes there, from the capture pointer.
+leaves its own stand-ins there, from the capture pointer.
 
 A move to an earlier LE keeps the loop buffer. When the pass reaches the new
 end before the line of the last packet taken from the fetch buffer, F0 fetches
@@ -277,11 +317,18 @@ After a return into the body of a live loop, and after a move to LS once the
 pass it came in has ended, the outermost live loop neither reads nor captures
 until its next back-edge or a setup. The capture pointer still counts the
 outer packets of such a pass, so an inner loop that starts in it takes the
-slots that it has in a recorded pass and records its own passes there. Its
-back-edges replay from the loop buffer, and the outer head and the outer
-packets keep their slots. It captures only while a slot is free and raises no
-loop overflow before the outer back-edge, as the instruction set has it for
-that pass.
+slots that it has in a recorded pass. It reads the recordings there as
+stand-ins and leaves stand-ins in the slots that hold none, so its back-edges
+read the loop buffer, and the outer head and the outer packets keep their
+slots. It captures only while a slot is free and raises no loop overflow
+before the outer back-edge, as the instruction set has it for that pass.
+Interrupt and exception entry keep the capture position of the discarded
+packet (two entries, for a nested handler), and a return to that packet in a
+live body goes on from it, because the handler's own loops move the pointer.
+When the DMA has written a line of such a body and a redirect has followed,
+the slots of the written packets are stale, and the inner passes read those
+packets from the fetch buffer. Such a read pops no line, like a read of the
+loop buffer, so their lines stay in the fetch buffer for the next inner pass.
 
 A move to LS that keeps the start leaves its pass recorded up to the first
 packet that runs from the fetch buffer after the commit, and the next pass
