@@ -50,6 +50,7 @@ module sy_fetch_loop
     output logic restart_o,  // a moved start waits for the back-edge, nothing is captured
     output logic stand_in_o,  // a capture only stands in for fetch, the pass records nothing
     output logic fetch_pass_o,  // the pass reads no recorded packet
+    output logic fetch_pass_next_o,  // and in the next cycle
     output logic discard_o,  // a move to LS commits, the captures behind it record nothing
     input logic stale_i,  // the slot of the packet holds words that fetch no longer reads
     output logic hold_o,  // a setup or loop-register move is in flight
@@ -95,6 +96,7 @@ module sy_fetch_loop
   logic start_flight;  // an unguarded move to LS has left PA and not committed
   logic start_flight_n;
   logic guard_flight;  // a guarded move to LS has left PA and not committed
+  logic start_flight_next;
   logic start_moved;
   logic end_moved;
   logic restart_q;  // a start moved, the pass runs on to its end
@@ -319,6 +321,60 @@ module sy_fetch_loop
       suspend_n_q <= outer;
     end else if ((emit_i && ((suspend_n_q ? back1 : back0) || setup_i)) || !live[suspend_n_q]) begin
       suspend_q <= 1'b0;
+    end
+  end
+
+  // PASS FROM FETCH
+  // The pass reads no recorded packet from the commit of a move to LS or a
+  // return into a live body up to the next back-edge of the outermost live
+  // loop, a setup outside the body of the other live loop, or the end of the
+  // last live loop. An inner setup keeps it. The flag is a register of its
+  // own, so that the loop-buffer hit sees no pc compare through it.
+  logic       fetch_pass_q;
+  logic       setup_outside;
+  logic [2**FLIGHT_W-1:0] fetch_pass_place_q;  // the flag before each packet in flight
+
+  // Both loops are judged before the pre-decoded loop number picks one, which
+  // keeps that late select to a single gate.
+  logic [1:0] pc_inside;
+
+  always_comb begin
+    for (int n = 0; n < 2; n++) begin
+      pc_inside[n] = live[n] && within_body(pc_i, loop_q[n].start, loop_q[n].last);
+    end
+  end
+
+  assign setup_outside = setup_n_i ? !pc_inside[0] : !pc_inside[1];
+
+  logic fetch_pass_d;
+
+  always_comb begin
+    fetch_pass_d = fetch_pass_q;
+    if (start_moved && (!flush_i || flush_keep_i)) begin
+      fetch_pass_d = 1'b1;
+    end else if (flush_i) begin
+      fetch_pass_d = flush_keep_i && ((seq_i != restart_seq_i) ?
+                                      fetch_pass_place_q[restart_seq_i[FLIGHT_W-1:0]] :
+                                      fetch_pass_q);
+    end else if (suspend) begin
+      fetch_pass_d = 1'b1;
+    end else if ((emit_i && ((outer ? back1 : back0) || (setup_i && setup_outside))) ||
+                 !(live[0] || live[1])) begin
+      fetch_pass_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_pass_q <= 1'b0;
+    end else begin
+      fetch_pass_q <= fetch_pass_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (emit_i) begin
+      fetch_pass_place_q[seq_i[FLIGHT_W-1:0]] <= fetch_pass_q;
     end
   end
 
@@ -570,6 +626,7 @@ module sy_fetch_loop
       .move_flight_o     (move_flight),
       .start_flight_o    (start_flight),
       .start_flight_n_o  (start_flight_n),
+      .start_flight_next_o(start_flight_next),
       .guard_flight_o    (guard_flight)
   );
 
@@ -702,7 +759,8 @@ module sy_fetch_loop
   assign no_record = unrecorded || past_move || inner_full;
   assign restart_o = no_record;
   assign stand_in_o = |free_inner;
-  assign fetch_pass_o = restart_q || suspend_q || |held_unrecorded || start_flight;
+  assign fetch_pass_o = fetch_pass_q || start_flight;
+  assign fetch_pass_next_o = fetch_pass_d || start_flight_next;
   assign discard_o = start_moved;
   assign steer_o = steer;
   assign steer_line_o = commit_i.creg_data[LINE_SHIFT+:LINE_AW];

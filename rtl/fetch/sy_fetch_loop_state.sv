@@ -58,6 +58,7 @@ module sy_fetch_loop_state
     output logic move_flight_o,  // a loop-register move has left PA and not committed
     output logic start_flight_o,  // and one of them is an unguarded move to LS
     output logic start_flight_n_o,  // of this loop, the youngest if several
+    output logic start_flight_next_o,  // one is in flight in the next cycle
     output logic guard_flight_o  // a guarded move to LS has left PA and not committed
 );
 
@@ -382,6 +383,7 @@ module sy_fetch_loop_state
   assign move_flight_o    = |move_flight_q;
   assign start_flight_o   = |start_flight_q;
   assign start_flight_n_o = start_flight_n_q;
+  assign start_flight_next_o = |start_flight_d;
   assign guard_flight_o   = |guard_flight_q;
 
   // ASSERTIONS

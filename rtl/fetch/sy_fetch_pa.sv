@@ -87,6 +87,7 @@ module sy_fetch_pa
   logic       [        1:0] branch_left_q;
   logic       [   XLEN-1:0] branch_target_q;
   logic                     resteer_q;
+  logic                     block_q;  // a refetch or an undo of the loop buffer holds PA
   logic       [    Q_W-1:0] queue_count;
   fetch_pkt_t               queue_head;
 
@@ -186,12 +187,12 @@ module sy_fetch_pa
   logic                         restart;
   logic                         stand_in;
   logic                         fetch_pass;
+  logic                         fetch_pass_next;
   logic                         discard;
   logic                         lb_recorded;
   logic                         lb_kept;
   logic                         lb_stale;
   logic                         lb_busy;
-  logic                         capture_written;
   logic                         loop_hold;
   logic                         lb_tail;
   logic                         slot_zero;
@@ -206,8 +207,9 @@ module sy_fetch_pa
   logic                         src_long;
 
   sy_loop_buffer #(
-      .ISSUE_W(ISSUE_W),
-      .TAG_W  (TAG_W)
+      .ISSUE_W (ISSUE_W),
+      .TAG_W   (TAG_W),
+      .FB_LINES(FB_LINES)
   ) u_loop_buffer (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
@@ -221,9 +223,10 @@ module sy_fetch_pa
       .loop_state_i   (loop_state_i),
       .dma_write_i    (dma_write_i),
       .dma_line_i     (dma_line_i),
+      .fb_tag_i       (fb_tag_i),
+      .fb_written_i   (fb_written_i),
       .capture_i      (capture),
       .capture_record_i (!stand_in),
-      .capture_written_i(capture_written),
       .capture_slot_i (cur_slot[LOOP_SLOT_W-1:0]),
       .capture_ops_i  (src_ops),
       .capture_count_i(src_count),
@@ -232,7 +235,7 @@ module sy_fetch_pa
       .pc_tag_i       (pc_q[2+:TAG_W]),
       .region_i       (in_region),
       .trace_i        (lb_tail),
-      .fetch_pass_i   (fetch_pass),
+      .fetch_pass_i   (fetch_pass_next),
       .slot_i         (slot_reg),
       .slot_zero_i    (slot_zero),
       .hit_o          (lb_hit),
@@ -265,17 +268,6 @@ module sy_fetch_pa
   end
 
   assign avail  = lb_hit || fifo_ok;
-
-  // A capture from a copy that the DMA wrote after its fetch holds old words.
-  always_comb begin
-    capture_written = 1'b0;
-    for (int unsigned e = 0; e < FB_LINES; e++) begin
-      if (fb_written_i[e] && (fb_tag_i[e] == pc_line ||
-                              (crosses && fb_tag_i[e] == pc_line + LINE_AW'(1)))) begin
-        capture_written = 1'b1;
-      end
-    end
-  end
 
   assign seq_pc = pc_q + {{(XLEN - CNT_W - 2) {1'b0}}, src_count, 2'b00};
 
@@ -383,6 +375,7 @@ module sy_fetch_pa
       .restart_o      (restart),
       .stand_in_o     (stand_in),
       .fetch_pass_o   (fetch_pass),
+      .fetch_pass_next_o(fetch_pass_next),
       .discard_o      (discard),
       .stale_i        (lb_stale),
       .hold_o         (loop_hold),
@@ -466,7 +459,7 @@ module sy_fetch_pa
   logic [XLEN-1:0] pc_after;
   fetch_pkt_t pkt_new;
 
-  assign emit_ok = run_i && !resteer_q && avail && !loop_stall && !lb_busy;
+  assign emit_ok = run_i && !block_q && avail && !loop_stall;
   assign emit = emit_ok && !redirect_i.valid && queue_count < Q_W'(Q_DEPTH) &&
                 !(branch_commit && remaining == 2'd0) &&
                 !(late_commit && remaining == 2'd1) && !late_pc_q;
@@ -526,8 +519,10 @@ module sy_fetch_pa
   // FETCH BUFFER CONTROL
   // A packet read from the loop buffer pops nothing, because a later copy of
   // its line may sit behind lines that the loop exit still needs. Nor does a
-  // packet read from the fetch buffer in place of its stale slot, because the
-  // next pass needs its line again. A branch
+  // packet of a pass that records nothing while its slot is stale, because
+  // it is read from the fetch buffer in place of the slot and the next pass
+  // needs its line again. The flags come from registers, to keep the pc
+  // compares off this port. A branch
   // target is the exception. The lines kept for its delay packets are dead,
   // and they would hold back the fetch of the start lines of a back-edge.
   // The landing of a branch is the redirect that ends the copies the DMA
@@ -556,7 +551,8 @@ module sy_fetch_pa
     end
   end
 
-  assign pop_o = (run_i && !resteer_q && (!lb_hit || at_target_q) && !lb_stale && found) ?
+  assign pop_o = (run_i && !resteer_q && (!lb_hit || at_target_q) && !(lb_stale && fetch_pass) &&
+                  found) ?
                  (FB_AW + 1)'(hit_rel) : '0;
   // F0 may wait at the line that PA misses only for a back-edge that PA has
   // yet to reach, so PA fetches again rather than waiting for it.
@@ -591,8 +587,10 @@ module sy_fetch_pa
       branch_left_q   <= '0;
       branch_target_q <= '0;
       resteer_q       <= 1'b0;
+      block_q         <= 1'b0;
     end else begin
       resteer_q <= resteer_d;
+      block_q   <= resteer_d || lb_busy;
       if (commit_i.valid) begin
         last_seq_q <= commit_i.seq;
       end

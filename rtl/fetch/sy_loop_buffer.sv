@@ -6,6 +6,7 @@ module sy_loop_buffer
 #(
     parameter int unsigned ISSUE_W = 4,
     parameter int unsigned TAG_W = 13,
+    parameter int unsigned FB_LINES = 8,
     localparam int unsigned CNT_W = $clog2(ISSUE_W + 1),
     localparam int unsigned SP_W = LOOP_SLOT_W + 1,
     localparam int unsigned OFF_W = $clog2(ISSUE_W),
@@ -22,13 +23,14 @@ module sy_loop_buffer
     input logic redirect_i,  // a redirect lands in packet assembly
     input logic hold_i,  // a setup or loop-register move is in flight
     input loop_state_t loop_state_i,  // committed loop registers
-    // DMA writes into the ITCM
+    // DMA writes into the ITCM, and the fetch-buffer lines they wrote after their fetch
     input logic dma_write_i,
     input logic [LINE_AW-1:0] dma_line_i,
+    input logic [FB_LINES-1:0][LINE_AW-1:0] fb_tag_i,
+    input logic [FB_LINES-1:0] fb_written_i,
     // capture of the packet leaving PA
     input logic capture_i,
     input logic capture_record_i,  // a recording, not a stand-in for fetch
-    input logic capture_written_i,  // the DMA wrote its fetch-buffer copy after the fetch
     input logic [LOOP_SLOT_W-1:0] capture_slot_i,
     input op_t [ISSUE_W-1:0] capture_ops_i,
     input logic [CNT_W-1:0] capture_count_i,
@@ -38,7 +40,7 @@ module sy_loop_buffer
     input logic [TAG_W-1:0] pc_tag_i,  // word address of the packet
     input logic region_i,  // it lies in a loop region
     input logic trace_i,  // it follows a loop exit through the held trace
-    input logic fetch_pass_i,  // its pass reads no recorded packet
+    input logic fetch_pass_i,  // the pass in the next cycle reads no recorded packet
     input logic [SP_W-1:0] slot_i,  // capture pointer, past the last slot when the buffer is full
     input logic slot_zero_i,  // the packet opens a fresh region at slot 0
     output logic hit_o,
@@ -48,8 +50,8 @@ module sy_loop_buffer
     output logic next_ok_o,  // the next slot holds the packet that follows
     output logic recorded_o,  // the slot holds a recording
     output logic kept_o,  // and a live loop covers it, so no stand-in replaces it
-    output logic stale_o,  // the slot holds this packet with words that fetch no longer reads
-    output logic busy_o,  // discarded captures are being undone
+    output logic stale_o,  // slot 0 or the pointer slot holds words that fetch no longer reads
+    output logic busy_o,  // discarded captures are being undone in the next cycle
     // both reads, for pre-decode
     output op_t [ISSUE_W-1:0] first_ops_o,
     output logic [CNT_W-1:0] first_count_o,
@@ -76,6 +78,7 @@ module sy_loop_buffer
   typedef struct packed {
     logic                valid;
     logic                released;
+    logic                closed;  // released, or stale in a pass from fetch
     logic                pending;
     logic                recorded;
     logic                written;
@@ -83,7 +86,10 @@ module sy_loop_buffer
     logic [FLIGHT_W-1:0] seq;
   } state_t;
 
+  // The closed flag of the picked entry is not read.
+  /* verilator lint_off UNUSEDSIGNAL */
   state_t sel_state;  // the entry at the slot of the packet in PA
+  /* verilator lint_on UNUSEDSIGNAL */
   entry_t sel_entry;
 
   entry_t [ LOOP_SLOTS-1:0]               entry_q;
@@ -94,15 +100,22 @@ module sy_loop_buffer
   logic   [ LOOP_SLOTS-1:0]               recorded_q;  // a recording, else a stand-in
   logic   [ LOOP_SLOTS-1:0]               written_q;  // the DMA wrote its words since
   logic   [ LOOP_SLOTS-1:0]               stale_q;  // and a redirect has followed
+  logic   [ LOOP_SLOTS-1:0]               closed_q;  // released, or stale in a pass from fetch
+  logic                                   fetch_pass_q;
 
   // DMA MARKS
   // A packet covers its own line and, when it crosses, the next one.
-  function automatic logic dma_hit(input logic [TAG_W-1:0] tag, input logic [CNT_W-1:0] count);
+  function automatic logic line_hit(input logic [TAG_W-1:0] tag, input logic [CNT_W-1:0] count,
+                                    input logic [LINE_AW-1:0] hit_line);
     logic [LINE_AW-1:0] line;
     logic               crosses;
     line    = tag[OFF_W+:LINE_AW];
     crosses = (OFF_W + 1)'(tag[OFF_W-1:0]) + (OFF_W + 1)'(count) > (OFF_W + 1)'(ISSUE_W);
-    return dma_write_i && (line == dma_line_i || (crosses && line + LINE_AW'(1) == dma_line_i));
+    return line == hit_line || (crosses && line + LINE_AW'(1) == hit_line);
+  endfunction
+
+  function automatic logic dma_hit(input logic [TAG_W-1:0] tag, input logic [CNT_W-1:0] count);
+    return dma_write_i && line_hit(tag, count, dma_line_i);
   endfunction
 
   logic [LOOP_SLOTS-1:0] dma_mark;
@@ -132,6 +145,7 @@ module sy_loop_buffer
   logic   [UNDO-1:0][   FLIGHT_W-1:0] undo_over_seq_q;
   logic   [UNDO-1:0]                  restore_q;  // records still to write back
   logic                               restore_hold_q;  // and PA waits for them after a flush
+  logic                               restore_hold_d;
   logic                               discard;
 
   assign discard = flush_i || discard_i;
@@ -157,7 +171,10 @@ module sy_loop_buffer
     end
   end
 
-  assign restore_go = |restore_q && !discard && !capture_i;
+  // A restore takes the write port from a capture, which can only be a
+  // stand-in then, because after a move to LS the pass records nothing and
+  // after a flush PA waits.
+  assign restore_go = |restore_q && !discard;
 
   entry_t capture_entry;
 
@@ -178,31 +195,26 @@ module sy_loop_buffer
       write_flags_q   <= '0;
     end else begin
       write_q         <= (capture_i && !flush_i && !(discard_i && kept_o)) || restore_go;
-      write_pending_q <= capture_i && !discard_i;
-      write_kept_q    <= capture_i && kept_o;
-      if (capture_i) begin
+      write_pending_q <= capture_i && !discard_i && !restore_go;
+      write_kept_q    <= kept_o && !restore_go;
+      write_seq_q     <= capture_seq_i;
+      if (restore_go) begin
+        write_slot_q  <= undo_slot_q[restore_pick];
+        write_flags_q <= undo_flags_q[restore_pick];
+      end else begin
         write_slot_q  <= capture_slot_i;
-        write_seq_q   <= capture_seq_i;
         write_flags_q <= '{
             released: 1'b0,
             recorded: capture_record_i && !discard_i,
-            written: capture_written_i || (hit_o && sel_state.written) ||
-                     dma_hit(capture_entry.tag, capture_entry.count),
-            stale: capture_written_i && redirect_i
+            written: hit_o && sel_state.written,
+            stale: 1'b0
         };
-      end else if (restore_go) begin
-        write_slot_q  <= undo_slot_q[restore_pick];
-        write_flags_q <= undo_flags_q[restore_pick];
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (capture_i) begin
-      write_entry_q <= capture_entry;
-    end else if (restore_go) begin
-      write_entry_q <= undo_entry_q[restore_pick];
-    end
+    write_entry_q <= restore_go ? undo_entry_q[restore_pick] : capture_entry;
   end
 
   // A capture staged behind a move to LS that commits now stays as a
@@ -212,14 +224,50 @@ module sy_loop_buffer
   assign write_demote = discard_i && write_pending_q;
   assign write_en = write_q && !flush_i && !(write_demote && write_kept_q);
 
-  // The staged words learn of a DMA write or a redirect in their own cycle.
+  // The staged words are judged against the fetch buffer and the DMA of the
+  // capture cycle here rather than there, to keep those compares off the
+  // packet's own paths, and learn of a DMA write or a redirect in their own
+  // cycle as well.
+  logic [FB_LINES-1:0][LINE_AW-1:0] fb_tag_q;
+  logic [FB_LINES-1:0]              fb_written_q;
+  logic                             dma_write_q;
+  logic [         LINE_AW-1:0]      dma_line_q;
+  logic                             redirect_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fb_written_q <= '0;
+      dma_write_q  <= 1'b0;
+      redirect_q   <= 1'b0;
+    end else begin
+      fb_written_q <= fb_written_i;
+      dma_write_q  <= dma_write_i;
+      redirect_q   <= redirect_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    fb_tag_q   <= fb_tag_i;
+    dma_line_q <= dma_line_i;
+  end
+
+  logic   write_old;  // the capture read a copy older than the ITCM words
   flags_t write_flags;
 
   always_comb begin
+    write_old = dma_write_q && line_hit(write_entry_q.tag, write_entry_q.count, dma_line_q);
+    for (int unsigned e = 0; e < FB_LINES; e++) begin
+      if (fb_written_q[e] && line_hit(write_entry_q.tag, write_entry_q.count, fb_tag_q[e])) begin
+        write_old = 1'b1;
+      end
+    end
+    write_old = write_old && write_pending_q;
     write_flags = write_flags_q;
     write_flags.recorded = write_flags_q.recorded && !write_demote;
-    write_flags.written = write_flags_q.written || dma_hit(write_entry_q.tag, write_entry_q.count);
-    write_flags.stale = write_flags_q.stale || (write_flags_q.written && redirect_i);
+    write_flags.written = write_flags_q.written || write_old ||
+                          dma_hit(write_entry_q.tag, write_entry_q.count);
+    write_flags.stale = write_flags_q.stale || (write_old && redirect_q) ||
+                        ((write_flags_q.written || write_old) && redirect_i);
   end
 
   // RELEASE
@@ -280,6 +328,8 @@ module sy_loop_buffer
       recorded_q <= '0;
       written_q  <= '0;
       stale_q    <= '0;
+      closed_q   <= '0;
+      fetch_pass_q <= 1'b0;
     end else begin
       valid_q <= valid_q & ~redirect_drop & ~dropped_capture & ~(demoted & stale_q);
       released_q <= released;
@@ -287,7 +337,11 @@ module sy_loop_buffer
       recorded_q <= recorded_q & ~demoted;
       written_q <= written_q | dma_mark;
       stale_q <= stale_q | (written_q & {LOOP_SLOTS{redirect_i}});
+      closed_q <= released | ((stale_q | (written_q & {LOOP_SLOTS{redirect_i}})) &
+                              {LOOP_SLOTS{fetch_pass_i}});
+      fetch_pass_q <= fetch_pass_i;
       if (write_en) begin
+        closed_q[write_slot_q]   <= write_flags.released || (write_flags.stale && fetch_pass_i);
         valid_q[write_slot_q]    <= write_flags.recorded || !write_flags.stale;
         released_q[write_slot_q] <= write_flags.released;
         pending_q[write_slot_q]  <= write_pending_q && !discard;
@@ -330,6 +384,7 @@ module sy_loop_buffer
     return '{
         valid: valid_q[e],
         released: released_q[e],
+        closed: closed_q[e],
         pending: pending_q[e],
         recorded: recorded_q[e],
         written: written_q[e],
@@ -343,6 +398,8 @@ module sy_loop_buffer
   assign write_state = '{
       valid: 1'b1,
       released: write_flags_q.released,
+      closed: write_flags_q.released ||
+              ((write_flags_q.stale || (write_old && redirect_q)) && fetch_pass_q),
       pending: write_pending_q,
       recorded: write_flags_q.recorded,
       written: write_flags_q.written,
@@ -391,12 +448,13 @@ module sy_loop_buffer
   logic rest_next_ok;
 
   // A released entry serves only the exit through the held trace, and a
-  // stale one only a pass that replays its recording.
+  // stale one only a pass that replays its recording. Both are judged a
+  // cycle ahead into one flag, to keep the hit as short as a release alone.
   assign first_hit = first_state.valid && first_entry.tag == pc_tag_i &&
-                     (region_i ? !first_state.released && !(first_state.stale && fetch_pass_i) :
+                     (region_i ? !first_state.closed :
                                  trace_i);
   assign rest_hit = !slot_i[SP_W-1] && rest_state.valid && rest_entry.tag == pc_tag_i &&
-                    (region_i ? !rest_state.released && !(rest_state.stale && fetch_pass_i) :
+                    (region_i ? !rest_state.closed :
                                 trace_i);
   assign first_next_ok = first_peek_valid && first_peek_tag == pc_tag_i + TAG_W'(first_entry.count);
   assign rest_next_ok = rest_peek_valid && rest_peek_tag == pc_tag_i + TAG_W'(rest_entry.count);
@@ -411,24 +469,30 @@ module sy_loop_buffer
   assign next_ok_o = slot_zero_i ? first_next_ok : rest_next_ok;
   assign recorded_o = sel_state.recorded;
   assign kept_o = sel_state.valid && sel_state.recorded && !sel_state.released;
-  assign stale_o = sel_state.valid && sel_state.stale && sel_entry.tag == pc_tag_i;
-  assign busy_o = restore_hold_q;
+  assign stale_o = (first_state.valid && first_state.stale) ||
+                   (rest_state.valid && rest_state.stale);
+  assign busy_o = restore_hold_d;
   assign first_ops_o = first_entry.ops;
   assign first_count_o = first_entry.count;
   assign rest_ops_o = rest_entry.ops;
   assign rest_count_o = rest_entry.count;
 
   // UNDO RECORD UPDATE
-  // The entry that a capture replaces is read through the same port as the
-  // packet, in the capture cycle, and the record goes live with the write.
+  // The entry that a capture would replace is read through the same port as
+  // the packet, and the record goes live with the write. The record of the
+  // packet in PA is free, because the packet four ahead of it has left EX1
+  // once PA can send it, so it is taken in every cycle, which keeps the
+  // capture decision off its enables.
   logic [UNDO_W-1:0] capture_rec;
   logic [UNDO_W-1:0] write_rec;
+  logic              record_take;
   logic [  UNDO-1:0] undo_commit;
   logic [  UNDO-1:0] over_commit;
   logic [  UNDO-1:0] undo_drop;  // the kept entry would have gone by now
 
   assign capture_rec = capture_seq_i[UNDO_W-1:0];
   assign write_rec   = write_seq_q[UNDO_W-1:0];
+  assign record_take = !undo_live_q[capture_rec] && !restore_q[capture_rec];
 
   always_comb begin
     for (int unsigned k = 0; k < UNDO; k++) begin
@@ -443,6 +507,19 @@ module sy_loop_buffer
   // A record whose entry was itself a discarded capture is left to the
   // record of that capture.
   logic [UNDO-1:0] restore_new;
+
+  // After a move to LS the pass records nothing, so only stand-ins can lose
+  // the write port to a restore, and PA runs on. After a flush a recording
+  // pass may follow at once, so PA waits.
+  always_comb begin
+    if (flush_i) begin
+      restore_hold_d = |restore_new || |restore_q;
+    end else if (restore_q == '0 || (restore_go && restore_q == UNDO'(1) << restore_pick)) begin
+      restore_hold_d = 1'b0;
+    end else begin
+      restore_hold_d = restore_hold_q;
+    end
+  end
 
   always_comb begin
     for (int unsigned k = 0; k < UNDO; k++) begin
@@ -460,15 +537,7 @@ module sy_loop_buffer
       restore_q      <= '0;
       restore_hold_q <= 1'b0;
     end else begin
-      // After a move to LS the pass records nothing, so only stand-ins can
-      // take the write port ahead of a restore, and PA runs on. After a
-      // flush a recording pass may follow at once, so PA waits.
-      if (flush_i) begin
-        restore_hold_q <= |restore_new || |restore_q;
-      end else if (restore_q == '0 ||
-                   (restore_go && restore_q == UNDO'(1) << restore_pick)) begin
-        restore_hold_q <= 1'b0;
-      end
+      restore_hold_q <= restore_hold_d;
       for (int unsigned k = 0; k < UNDO; k++) begin
         if (restore_go && restore_pick == UNDO_W'(k)) begin
           restore_q[k] <= 1'b0;
@@ -491,7 +560,7 @@ module sy_loop_buffer
       if (write_en && write_pending_q && !discard) begin
         undo_live_q[write_rec] <= 1'b1;
       end
-      if (capture_i) begin
+      if (record_take) begin
         undo_valid_q[capture_rec] <= sel_state.valid &&
             !(redirect_i && (sel_state.released || (sel_state.written && !sel_state.recorded)));
         undo_over_q[capture_rec] <= sel_state.valid && sel_state.pending;
@@ -505,7 +574,7 @@ module sy_loop_buffer
                                  dma_hit(undo_entry_q[k].tag, undo_entry_q[k].count));
       undo_flags_q[k].stale <= undo_flags_q[k].stale || (undo_flags_q[k].written && redirect_i);
     end
-    if (capture_i) begin
+    if (record_take) begin
       undo_entry_q[capture_rec] <= sel_entry;
       undo_slot_q[capture_rec] <= slot_zero_i ? '0 : read_slot;
       undo_seq_q[capture_rec] <= capture_seq_i;
@@ -528,10 +597,10 @@ module sy_loop_buffer
              write_q |-> (write_entry_q.count != '0 && write_entry_q.count <= CNT_W'(ISSUE_W)))
   `SY_ASSERT(valid_entry_known, rest_state.valid |-> !$isunknown(rest_entry))
   `SY_ASSERT_KNOWN(flags_known, {valid_q, recorded_q, written_q, stale_q, restore_q})
-  `SY_ASSERT(record_free, capture_i |-> !undo_live_q[capture_rec] || undo_commit[capture_rec])
+  `SY_ASSERT(record_free, capture_i |-> record_take)
   `SY_ASSERT(stale_recorded, (valid_q & stale_q & ~recorded_q) == '0)
   `SY_ASSERT_NEVER(capture_while_restoring, capture_i && restore_hold_q)
-  `SY_ASSERT_NEVER(recording_over_restore, capture_i && capture_record_i && |restore_q)
+  `SY_ASSERT_NEVER(recording_over_restore, capture_i && capture_record_i && restore_go)
   logic [LOOP_SLOTS-1:0] dropped;
 
   assign dropped = released & ~(LOOP_SLOTS'(write_en) << write_slot_q);
