@@ -222,6 +222,7 @@ its own rather than the packet exception, so decode keeps its ops and
 ``sy_ctrl`` ranks an illegal op, a write collision or a misaligned access of
 the packet ahead of the overflow. A setup with count 0 runs in PA as a loop
 with count 1, and its end packet writes LC to the 0 that it already holds.
+
 A capture writes the loop buffer a cycle after the packet leaves PA, and it
 stays provisional until that packet commits. A flush undoes the captures of
 the packets it discards, because those packets never ran. A capture into an
@@ -230,9 +231,11 @@ back from an undo record (4 records, one per packet after PA), one record per
 cycle while PA waits. The commit of a move to LS ends recording for its pass,
 so it undoes the captures behind it in the same way, but only where they
 replaced a recording that a live loop covers. Every other capture behind the
-move stays as a stand-in (below), and PA runs on. A halt keeps the capture position of the oldest discarded packet,
-which PA stores by sequence tag for the packets in flight, and the flush that
-leaves the halt keeps it as well. The position includes the state of a pass
+move stays as a stand-in (below), and PA runs on.
+
+A halt keeps the capture position of the oldest discarded packet, which PA
+stores by sequence tag for the packets in flight, and the flush that leaves
+the halt keeps it as well. The position includes the state of a pass
 after a move to LS, because a halt does not end that pass.
 
 Neither buffer follows DMA writes. A loop-buffer entry is either a recording,
