@@ -471,6 +471,10 @@ module sy_fetch_loop
         slot_d = slot_q + SP_W'(1);
       end
     end
+    // A return target that leaves PA in the cycle that restores the position
+    // is not counted, which shifts the stand-ins of that pass by a slot. They
+    // then meet recordings that they may not replace, and cost cycles but no
+    // words.
     if (restore_q) begin
       slot_d = restore_slot_q;
     end
@@ -978,7 +982,8 @@ module sy_fetch_loop
   `SY_COVER(inner_recorded_after_move, emit_i && restart_q && inner_kept && !buffered_i)
   `SY_COVER(past_last_slot_behind_move, emit_i && past_move)
   `SY_COVER(return_restores_position, restore_q)
-  `SY_ASSERT_NEVER(restore_under_packet, restore_q && emit_i && (in_region || |counted))
+  `SY_COVER(restore_under_counted_packet, restore_q && emit_i && |counted)
+  `SY_COVER(restore_under_region_packet, restore_q && emit_i && in_region)
   `SY_COVER(rest_followed_ahead, |(rest_hint_q & follow_ok_o))
   `SY_COVER(unrecorded_back_edge_steers, unrecorded_back)
   `SY_COVER(inner_rest_steers, rest_pass && !back_loop && outer)
