@@ -451,3 +451,158 @@ now run against that rule.
      - none
      - No fault found. The two open causes are known issues.
      - ``loop_move_sweep``, ``loop_ls_move_early_rest``
+   * - 87
+     - Proposed change, the re-arm through RETE's own return (RETE's commit carries EBD and EBT, and the branch unit and PA take over the owed count when RETE's shadow ends): nothing cleared the owed count once applied, so the count reloaded at every last delay packet, no interrupt or halt was taken after EBT, and a later fault saved the old EBD and EBT.
+     - high
+     - The branch unit clears its owed count at the hand-over and at every flush, and PA clears its copy at the RETE landing and at a flush.
+     - ``irq_rearm_latency``, ``return_rearm_timing``
+   * - 88
+     - Proposed change, as above: an owed packet with a vector op could be held in EX1 by a full queue while it is no boundary, so entry took up to 134 cycles on the small build and 1030 on the large.
+     - high
+     - A RETE with EBD set commits only with 4 + EBD free queue entries, and elaboration requires a queue of at least 7 entries.
+     - ``irq_rearm_vq_full`` (32 and 56 cycles before, at most 16 after)
+   * - 89
+     - Proposed change, a DTCM priority for the scalar accesses of that shadow while an interrupt is chosen: the DMA could wait about 13 cycles for a contended bank, against the requirement of a grant within 4 cycles.
+     - high
+     - The priority was not built. No arbitration keeps both bounds when partial DMA beats and partial scalar stores meet on one bank, so interrupt entry after a re-arming RETE is not bounded by 16 cycles (24 derived, architecture, Interrupt entry). Listed as a known issue.
+     - ``irq_rearm_shadow_loads`` (known issue)
+   * - 90
+     - Proposed change, as above: with DMA writes into the ITCM every fetch after the RETE waits a merge cycle and a DMA grant, so the handler reaches EX1 by cycle 17, and an ITCM priority for these fetches would break the ITCM bound of the DMA.
+     - high
+     - No ITCM priority was built. The miss is listed as a known issue.
+     - ``irq_rearm_itcm_dma`` (known issue on the large and mid-span builds)
+   * - 91
+     - Proposed change, as above: skip counters of the DTCM priority could start a shadow used up, and the priority flag would lengthen a DTCM path that already misses timing.
+     - medium
+     - The priority was not built, so neither arises.
+     - none needed
+   * - 92
+     - Proposed change, as above: EBT was used as written, so a value with bits 1:0 set or above the ITCM was loaded as the owed target.
+     - low
+     - The owed target is aligned by the branch unit, wrapped at the landing in PA and saved modulo ``ITCM_BYTES``, and the model aligns it as well.
+     - ``rearm_ebt_written``
+   * - 93
+     - Proposed change, as above: the front end seemed not to learn of the re-armed landing, and the priority of the EBT fetch was not given.
+     - low
+     - No fault. EBT goes to F0 as a taken-branch target, which wins F0 in its cycle, and the RETE commit is a return, which ends the rest hint and the steer.
+     - ``return_rearm_timing``, ``irq_rearm_itcm_dma``
+   * - 94
+     - Proposed change, as above: the documents missed the step rule, the wait of owed packets for fetch and the DMA bounds.
+     - low
+     - The interface gives the step of a re-arming RETE, and the architecture says that owed packets can wait for the ITCM. The DMA bounds are unchanged.
+     - none (documents)
+   * - 95
+     - The review of this change also worked fifteen cases without a fault, among them an NMI at each cycle from 2 before to 3 after the RETE commit, EBD 1 to 3 with near and far EBT, a fault in each delay and owed packet, a second exception, owed packets over four lines, the wrap at the top of the ITCM, halt and step, and an owed packet that ends a loop body.
+     - none
+     - No fault found.
+     - ``return_rearm_timing``, ``irq_rearm_latency``, ``irq_rearm_shadow_loads``
+   * - 96
+     - Proposed change, F0 drops spent head lines of the pass before a followed pass when it has no room and PA reads the loop buffer: a drop request left over from before a flush could take two entries from an empty buffer in the cycle after it.
+     - high
+     - No fault as built. A drop needs a registered count of 7 or 8 with a spent head entry, its request loads 0 in a flush or truncation cycle, and all marks are wiped after a flush. Assertions check that the head and count stay in range.
+     - ``loop_irq_last``, ``loop_count_irq``, ``irq_return_loop_dma``, ``random_prog``
+   * - 97
+     - Proposed change, as above: a refill of a dead copy cleared the follow marks of its entry, so the lost cycles came back in a body with a taken branch after a DMA write.
+     - medium
+     - A refill keeps the marks, and only a new fill clears them.
+     - none: no test refills a marked line
+   * - 98
+     - Proposed change, F0 keeps its follow record across a move to LE: the keep judged the end line, not the end packet, so an end packet crossing into the line after lost 3 to 5 cycles.
+     - medium
+     - A packet in the last line in front of a followed pass pops no further than that copy, so a crossing end packet keeps the copies after it.
+     - ``loop_le_move_rest`` (its ``cross_1`` case on the small build still loses 1 cycle in the first pass, known issue)
+   * - 99
+     - Proposed change, as above: the keep compare of the end line was not taken modulo the ITCM at its top.
+     - medium
+     - The compare is taken modulo the line count.
+     - none: no test moves LE across the top after an early steer
+   * - 100
+     - Proposed change, as above: the keep had no clear for a second move to LE in the same pass or for a move to LC.
+     - medium
+     - Every committed move to LE judges the keep again, and a move to LC clears it.
+     - ``loop_le_move_rest`` (second move); the move to LC has no test
+   * - 101
+     - Proposed change, as above: the priority of setting and clearing the marks in one cycle, the gating of the pend release in a flush cycle, which loop wins in nested loops, and the timing of the new loop-buffer term were not stated.
+     - low
+     - The marks are set a cycle after their event from registers, wipe first. The release loads 0 in a flush cycle. A follow of the other loop clears the keep, as the architecture has it. Unit synthesis figures are in Timing.
+     - ``loop_ls_move_early_rest``, ``make synth``
+   * - 102
+     - The review of this change also worked twelve cases without a fault, among them the nested case at setup words 0 to 3 with and without DMA writes, drops beside interrupts and taken branches, exits after a drop, moves to LE to four positions around the old end, and bodies across the top of the ITCM.
+     - none
+     - No fault found.
+     - ``loop_move_nested_pass``, ``loop_move_sweep``, ``loop_ls_move_early_rest``
+   * - 103
+     - Proposed change, the even ITCM row formed for each F0 line source and the fetch request selecting the bank row last: the row select could disagree with the grant, so a fetch read the DMA row or a DMA write landed at the fetch row.
+     - high
+     - No fault as built. The DMA row is selected only for a DMA request on that bank in its turn and without a merge, and fetch always enables both banks. An assertion ties the row of every access to its grant, and the ITCM proof runs it.
+     - ``make formal`` (ITCM tasks), every test with DMA writes into the ITCM
+   * - 104
+     - Proposed change, as above: the fetch of a moved loop boundary was not among the listed line sources.
+     - high
+     - No fault. Moved boundaries reach F0 through the steer line, which has its own row.
+     - ``loop_ls_move``, ``loop_le_move_exit``, ``loop_ls_le_move``, ``loop_move_sweep``
+   * - 105
+     - Proposed change, the flush-cycle follow hint judged from the line of the redirect pc: the gating of the F0 wait, the equality of the new entry address with the resume address, the row width at the top line, equivalence at only one size and the test list were not stated.
+     - low
+     - The wait is masked in a flush cycle. Assertions check the entry address against the resume address and the row against its line. The old RTL was proved equal to the new netlist at three sizes, and the halt, step and entry tests were run.
+     - ``br_target_wrap``, ``br_pc_wrap``, ``loop_body_top``, ``irq_entry_timing``
+   * - 106
+     - The review of this change also worked fourteen cases without a fault, among them every line source at odd and even lines, line 0 and the last line, a DMA write and a fetch on one bank with and without a merge, and flushes with the redirect pc in the end line, the line after it and elsewhere.
+     - none
+     - No fault found.
+     - ``itcm_redirect_resident``, ``irq_entry_contended``
+   * - 107
+     - Proposed change, loop-buffer recordings kept apart from stand-ins for fetch, with written and stale marks and undo records: a capture in the commit cycle of a guarded move to LS escaped the discard, so a packet that ran after the commit stayed recorded.
+     - high
+     - A capture in that cycle is written as a stand-in, or not at all where it would replace a covered recording.
+     - ``loop_ls_move_inflight_words``, ``loop_ls_move_new_words``
+   * - 108
+     - Proposed change, as above: a DMA write that arrived while a slot was being written was never marked on that slot.
+     - high
+     - The DMA line is compared against the capture, the staged entry and the entry kept by an undo record.
+     - ``loop_capture_dma_stale``, ``loop_mvc_dma_new``
+   * - 109
+     - Proposed change, as above: a recording pass that recorded a stand-in cleared its written mark.
+     - high
+     - The recording keeps the marks of the stand-in.
+     - ``loop_unrecorded_inner_words``
+   * - 110
+     - Proposed change, as above: an undo record could bring back a written stand-in across the flush that drops it.
+     - high
+     - No fault as built. A record applies the drop rule of the flush. An assertion checks that every stale entry is a recording.
+     - ``loop_flush_capture_words``
+   * - 111
+     - Proposed change, as above: the stale mark seemed to arrive a cycle late for the packet read in the landing cycle.
+     - high
+     - No fault. PA reports the landing in the cycle before the target is in PA, and the marks are set at that edge.
+     - ``loop_ls_move_new_words``
+   * - 112
+     - Proposed change, as above: a packet that waits for a move to LS or is fetched again inside a branch shadow breaks the bound on interrupt entry.
+     - high
+     - Narrowed. Only a stale packet behind a guarded move to LS in flight waits. Such a packet in a shadow right behind a guarded move whose guard passes can still be fetched again inside the shadow. Listed as a known issue.
+     - none: no test builds that case
+   * - 113
+     - Proposed change, as above: a stale inner start packet made every inner back-edge fetch.
+     - medium
+     - A packet read from the fetch buffer in place of its stale slot pops no line, so its lines stay for the next inner pass. The back-edges take no cycle while those lines fit the fetch buffer, which is listed as a limit.
+     - ``loop_unrecorded_inner_edges``
+   * - 114
+     - Proposed change, as above: capturing nothing behind an unguarded move to LS cost the first inner back-edge.
+     - medium
+     - Not built that way. The packets behind the move are captured and stay as stand-ins.
+     - ``loop_ls_move_first_dma``, ``loop_ls_move_outer_inner``
+   * - 115
+     - Proposed change, as above: the capture positions kept at interrupt entry kept entries that no return matched.
+     - medium
+     - Every return drops the youngest entry, the youngest match wins, and a third entry drops the oldest.
+     - ``loop_return_nested``, ``irq_random_vector``
+   * - 116
+     - Proposed change, as above: the rest line latched at a guarded move was not cleared when its guard failed, and the line compare at the top of the ITCM was not stated.
+     - low
+     - The latch was not built. Line compares are taken modulo the line count.
+     - ``loop_body_top``
+   * - 117
+     - The review of this change also worked fourteen cases without a fault, among them moves to LS with DMA writes before and after the commit, a guarded move whose guard fails, nested loops returning from a handler into the inner body, DMA writes into lines that a stand-in or only a recording covers, and halt and step in a body.
+     - none
+     - No fault found.
+     - ``loop_ls_move_new_words``, ``loop_flush_capture_words``, ``halt_step_loop``
