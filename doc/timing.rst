@@ -9,11 +9,11 @@ macros have a single library, so the same macro timing is used at both
 corners.
 
 Every figure below comes from one sign-off run on the RTL of commit
-``cee6640``: ``make -j5 synth pnr equiv SYNTH_THREADS=2 PNR_THREADS=2
+``689971f``: ``make -j5 synth pnr equiv SYNTH_THREADS=2 PNR_THREADS=2
 EQUIV_THREADS=2`` in a fresh clone, followed by ``make gates``. The three
-targets of the first call finished without an error in 31 min of wall time on
-an 8-core machine that was also running the full simulation suite. Later commits change no
-file under ``rtl/``, ``syn/`` or ``tools/``.
+targets of the first call finished without an error in 18 min of wall time on
+an 8-core machine that was also running the full simulation suite. Later
+commits change no file under ``rtl/``, ``syn/`` or ``tools/``.
 
 Constraints
 -----------
@@ -93,10 +93,9 @@ Two slacks are given for every run:
 All 21 runs completed and every one meets the estimate. By the ideal clock
 the two whole builds and five large units miss, on the paths named in the
 table. The large build whole grew from 1,170,455 cells on ``1a3f6c5`` to
-1,281,486, while its units kept their size within 1%. The cause of that growth
-was not looked into.
+1,292,015. The cause of that growth was not looked into.
 
-.. list-table:: ``make synth`` on ``cee6640``
+.. list-table:: ``make synth`` on ``689971f``
    :header-rows: 1
 
    * - Run
@@ -105,25 +104,25 @@ was not looked into.
      - Cells
      - Worst path by the ideal clock, where it misses
    * - small ``sy_dsp``
-     - -460.7
-     - 85.7
-     - 170,681
-     - ``u_dispatch.ex_pkt_q[446]`` to ``u_fetch.fetch_line_q[3]``
+     - -272.8
+     - 59.4
+     - 176,160
+     - ``u_fetch.fb_head_q[0]`` to ``u_fetch.u_pa.u_loop_buffer.closed_q[12]``
    * - large ``sy_dsp``
-     - -664.5
-     - 110.4
-     - 1,281,486
-     - ``u_scalar_rf.win_q[184]`` to an address pin of an ITCM bank 0 macro
+     - -828.1
+     - 91.9
+     - 1,292,015
+     - ``u_scalar_rf.win_q[58]`` to ``u_fetch.u_pa.u_queue.queue_q[649]``
    * - large ``sy_fetch``
-     - -107.3
-     - 30.7
-     - 67,173
-     - ``redirect_i[33]`` to the row register of ITCM bank 0
+     - -135.6
+     - 16.0
+     - 77,010
+     - ``fb_head_q[1]`` to ``u_pa.u_loop.u_state.loop_q[87]``
    * - large ``sy_dispatch``
-     - -44.4
-     - 3.7
-     - 15,303
-     - ``pkt_i[340]`` to ``ex_pkt_q[1205]``
+     - -39.2
+     - 15.9
+     - 15,376
+     - ``pkt_i[276]`` to ``ex_pkt_q[1206]``
    * - large ``sy_scalar_rf``
      - 233.2
      - 8.0
@@ -140,14 +139,14 @@ was not looked into.
      - 1,618
      -
    * - large ``sy_branch``
-     - 369.0
-     - 269.0
-     - 1,489
+     - 395.2
+     - 275.5
+     - 1,629
      -
    * - large ``sy_sls``
-     - 111.1
-     - 14.2
-     - 1,593
+     - 113.8
+     - 15.5
+     - 1,595
      -
    * - large ``sy_vcap``
      - 60.6
@@ -155,9 +154,9 @@ was not looked into.
      - 1,063
      -
    * - large ``sy_ctrl``
-     - 26.9
-     - 17.2
-     - 2,734
+     - 50.2
+     - 2.1
+     - 2,488
      -
    * - large ``sy_vq``
      - 868.9
@@ -219,7 +218,7 @@ floorplan to the final report. The small build is laid out whole. The large
 build is laid out unit by unit, and a large unit that has more than 40,000
 cells after synthesis is laid out by its submodules, with fewer vector lanes
 or with fewer slots. Every reduced parameter stays inside the span between
-the small and the large build. ``sy_fetch`` (67,173 cells) is laid out by
+the small and the large build. ``sy_fetch`` (77,010 cells) is laid out by
 ``sy_fetch_itcm`` and ``sy_fetch_align`` at full size and by ``sy_fetch_pa``
 and the whole fetch at four slots, which hold the fetch buffer and line select.
 ``sy_vissue`` (565,730 cells) is laid out by its issue stage at full size, its
@@ -248,7 +247,7 @@ that misses.
 Utilization is the area of the cells and macros over the core area. All 22
 blocks pass, with every net routed and no DRC violation.
 
-.. list-table:: ``make pnr`` on ``cee6640``
+.. list-table:: ``make pnr`` on ``689971f``
    :header-rows: 1
 
    * - Block
@@ -263,24 +262,24 @@ blocks pass, with every net routed and no DRC violation.
      - BC hold (ps)
    * - small ``sy_dsp``
      - small build
-     - 170,681
-     - 187,447
+     - 176,160
+     - 194,851
      - 16
      - 46%
-     - 133.6
-     - 13.9
-     - 928.5
-     - 9.6
+     - 166.9
+     - 7.3
+     - 1004.4
+     - 5.6
    * - large ``sy_dispatch``
      - large
-     - 15,303
-     - 18,485
+     - 15,376
+     - 18,534
      - 0
-     - 32%
-     - 302.9
-     - 12.9
-     - 840.1
-     - 6.6
+     - 33%
+     - 357.7
+     - 18.7
+     - 878.0
+     - 6.7
    * - large ``sy_scalar_rf``
      - large
      - 16,250
@@ -313,24 +312,24 @@ blocks pass, with every net routed and no DRC violation.
      - 0.0
    * - large ``sy_branch``
      - large
-     - 1,489
-     - 3,008
+     - 1,629
+     - 3,150
      - 0
      - 10%
-     - 379.2
-     - 15.2
-     - 665.4
-     - 6.6
+     - 328.8
+     - 11.1
+     - 644.6
+     - 5.5
    * - large ``sy_sls``
      - large
-     - 1,593
-     - 2,321
+     - 1,595
+     - 2,327
      - 0
-     - 38%
-     - 159.0
-     - 11.6
-     - 563.1
-     - 5.4
+     - 41%
+     - 167.7
+     - 11.5
+     - 566.2
+     - 6.1
    * - large ``sy_vcap``
      - large
      - 1,063
@@ -343,14 +342,14 @@ blocks pass, with every net routed and no DRC violation.
      - 0.0
    * - large ``sy_ctrl``
      - large
-     - 2,734
-     - 3,796
+     - 2,488
+     - 3,485
      - 0
-     - 10%
-     - 135.5
-     - 15.0
-     - 552.0
-     - 3.6
+     - 9%
+     - 97.3
+     - 15.8
+     - 535.6
+     - 5.0
    * - large ``sy_vq``
      - large
      - 24,020
@@ -383,14 +382,14 @@ blocks pass, with every net routed and no DRC violation.
      - 3.4
    * - large ``sy_fetch_itcm``
      - large
-     - 3,039
-     - 5,069
+     - 3,013
+     - 5,238
      - 16
-     - 45%
-     - 705.7
-     - 21.9
-     - 820.1
-     - 7.2
+     - 46%
+     - 747.7
+     - 19.8
+     - 845.9
+     - 7.3
    * - large ``sy_fetch_align``
      - large
      - 987
@@ -403,24 +402,24 @@ blocks pass, with every net routed and no DRC violation.
      - 36.5
    * - large-i4 ``sy_fetch_pa``
      - ``ISSUE_W=4``
-     - 35,280
-     - 40,041
+     - 41,904
+     - 48,268
      - 0
      - 49%
-     - 50.2
-     - 29.1
-     - 503.4
-     - 10.4
+     - 33.5
+     - 28.8
+     - 487.6
+     - 12.0
    * - large-i4 ``sy_fetch``
      - ``ISSUE_W=4``
-     - 43,549
-     - 49,390
+     - 53,093
+     - 59,215
      - 16
      - 46%
-     - 202.1
-     - 25.5
-     - 589.7
-     - 15.0
+     - 252.7
+     - 20.4
+     - 643.2
+     - 9.3
    * - large-v256 ``sy_valu``
      - ``VLEN=256``
      - 9,644
@@ -515,83 +514,83 @@ preset pin from ``rst_ni``, a tie cell or the synchronizer, through buffers
 and inverters alone. The second step keeps the guard, so the clock and reset
 trees that the layout builds are covered by the proof.
 
-The clock and clear check of the small build found 25,120 clock pins on
-``clk_i``, 5,492 clear pins on the reset synchronizer, one on ``rst_ni`` (the
-port reset flop of the synchronizer) and 5,493 tied off, and passed. Every
+The clock and clear check of the small build found 26,118 clock pins on
+``clk_i``, 5,759 clear pins on the reset synchronizer, one on ``rst_ni`` (the
+port reset flop of the synchronizer) and 5,760 tied off, and passed. Every
 proof of both steps ended equivalent (exit 0).
 
-.. list-table:: ``make equiv`` on ``cee6640``, wall time of each step with two threads beside the simulation suite
+.. list-table:: ``make equiv`` on ``689971f``, wall time of each step with two threads beside the simulation suite
    :header-rows: 1
 
    * - Block
      - Synthesis against RTL (s)
      - Layout against synthesis (s)
    * - small ``sy_dsp``
-     - 364
-     - 20
+     - 155
+     - 12
    * - large ``sy_dispatch``
-     - 42
-     - 4
+     - 9
+     - 1
    * - large ``sy_scalar_rf``
-     - 23
-     - 5
+     - 6
+     - 2
    * - large ``sy_pred_rf``
-     - 2
-     - 3
+     - 1
+     - 0
    * - large ``sy_salu``
-     - 8
      - 2
+     - 1
    * - large ``sy_branch``
-     - 3
-     - 3
+     - 1
+     - 0
    * - large ``sy_sls``
-     - 3
+     - 1
      - 1
    * - large ``sy_vcap``
      - 1
      - 1
    * - large ``sy_ctrl``
-     - 4
+     - 1
      - 1
    * - large ``sy_vq``
-     - 17
-     - 3
+     - 9
+     - 2
    * - large ``sy_dtcm``
-     - 13
-     - 4
+     - 6
+     - 2
    * - large ``sy_dma_slave``
-     - 3
+     - 1
      - 1
    * - large ``sy_fetch_itcm``
-     - 3
+     - 1
      - 1
    * - large ``sy_fetch_align``
      - 2
-     - 1
+     - 0
    * - large-i4 ``sy_fetch_pa``
-     - 43
-     - 6
+     - 24
+     - 4
    * - large-i4 ``sy_fetch``
-     - 55
-     - 9
+     - 36
+     - 15
    * - large-v256 ``sy_valu``
-     - 6
-     - 1
+     - 4
+     - 0
    * - large-v256 ``sy_vperm``
-     - 5
+     - 3
      - 1
    * - large ``sy_vissue_stage``
-     - 11
+     - 5
      - 2
    * - large-v256 ``sy_vissue_rf``
-     - 20
+     - 11
      - 2
    * - large-v128 ``sy_vmac``
-     - 27
+     - 17
      - 2
    * - large-v128-w32 ``sy_vlsu``
-     - 24
-     - 1
+     - 11
+     - 2
 
 Netlist checks
 --------------
@@ -609,7 +608,7 @@ ASAP7 cell models and the simulation models of the RAM macros (``rtl/sim/``).
   release that ``halted_o``, ``exc_valid_o``, ``irq_ack_o`` and the valid and
   ready signals of both AXI ports are known.
 
-Both passed on the netlist of ``cee6640`` (170,681 cells). The ``fir`` run kept the MAC
+Both passed on the netlist of ``689971f`` (176,160 cells). The ``fir`` run kept the MAC
 slot busy in 16,384 of the 16,652 kernel cycles (98.4%), as the RTL does.
 
 Failing paths
@@ -620,14 +619,15 @@ estimate. The ideal-clock misses of the table under Synthesis are left to the
 RTL and are listed as known issues. The clock was not relaxed and no
 exception was added for any of them.
 
-- The small build whole misses from the EX1 packet register of dispatch into
-  the fetch line of F0, the redirect path of a taken branch.
-- The large build whole misses from the scalar register file into the
-  address of an ITCM macro, the path of a BR target to the ITCM request.
-- ``sy_fetch`` misses from its redirect input into the row register of the
-  ITCM, and the four-slot fetch and packet assembly that are laid out miss
-  by -108.1 and -104.6 ps from the program counter and the fetch-buffer head
-  into the loop state of packet assembly (their estimates +63.4 and +30.5 ps).
+- The small build whole misses from the fetch-buffer head into the closed
+  marks of the loop buffer in packet assembly.
+- The large build whole misses from the write-port registers of the scalar
+  register file into the queue to decode in packet assembly.
+- ``sy_fetch`` misses from the fetch-buffer head into the loop state of
+  packet assembly. The four-slot fetch and packet assembly that are laid out
+  miss by -233.3 and -193.1 ps, both from the fetch-buffer head, the fetch
+  into the closed marks of the loop buffer and packet assembly into its loop
+  state (their estimates +64.0 and +13.2 ps).
   ``sy_dispatch`` misses from its packet input into the EX1 register,
   ``sy_vissue`` between the MAC products of V1 and V2, ``sy_vlsu`` in the row
   selection of the address cycle and ``sy_dtcm`` from a DMA read request into
