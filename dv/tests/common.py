@@ -408,6 +408,78 @@ def spare_in_bank(spare, line, address):
     return spare + line * ((address // line - spare // line) % 2)
 
 
+def reserve_spare(prog, params, spare):
+    """NOPs over the two lines at spare, which the DMA rewrites and no code runs."""
+    here = prog.addr
+    prog.at(spare)
+    nops(prog, 2 * params['issue_w'])
+    prog.at(here)
+
+
+def fixed_stream(start, address, beats, bursts):
+    """One +itcm_fixed stream of word beats to address, started by the commit at start."""
+    return f'{start:x}:1:{address:x}:{beats}:{bursts}:2'
+
+
+def placed_loop_setup(prog, name, loop, end, count, moves, pad):
+    """MOVK of every (register, label, text) in moves, then the LOOPI setup of loop from
+    name_0 to end, placed pad words into its line, with its label name_setup."""
+    for register, label, what in moves:
+        emit(prog, isa.Ref(lambda address, labels, register=register, label=label:
+                           isa.movk(register, labels[label]), what))
+    align(prog)
+    nops(prog, pad)
+    prog.label(f'{name}_setup')
+    emit(prog, isa.loopi(loop, f'{name}_0', end, count))
+    nops(prog, 2)
+
+
+def moved_rest_case(prog, params, runs, count, spare, beats, burst_cycles):
+    """Case of loops that move LS0 while the DMA writes the spare line in the bank of
+    their first rest packet. runs holds (name, rest packet, last packet)."""
+    labels = prog.labels
+    line = line_bytes(params)
+    reserve_spare(prog, params, spare)
+
+    # the spare line of the same bank, counting lines L and L+1 as the two banks
+    fixed = []
+    for name, rest, last in runs:
+        address = spare_in_bank(spare, line, labels[f'{name}_{rest}'])
+        bursts = count * (last + 1) // burst_cycles + 1
+        fixed.append(fixed_stream(labels[f'{name}_setup'], address, beats, bursts))
+    checks = []
+    pairs = []
+    for name, _, last in runs:
+        region = {labels[f'{name}_setup']: -3, labels[f'{name}_exit']: last + 1}
+        region.update({labels[f'{name}_{k}']: k for k in range(last + 1)})
+        edge = (labels[f'{name}_{last}'], labels[f'{name}_0'])
+        pairs.append(edge)
+        checks.append((name, region, edge))
+
+    def sim_check(case_dir, result, params):
+        problems = []
+        windows = [(low, high) for low, high, _ in fixed_write_windows(case_dir)]
+        if len(windows) != len(fixed):
+            problems.append(f'{len(windows)} of {len(fixed)} FIXED streams ran')
+        events = trace(case_dir)
+        commits = [(cycle, pc) for cycle, kind, _, pc in events if kind == 'commit']
+        for name, region, edge in checks:
+            taken = [cycle for (_, before), (cycle, pc) in zip(commits, commits[1:])
+                     if (before, pc) == edge]
+            if len(taken) != count - 1:
+                problems.append(f'{name}: {len(taken)} back-edges, expected {count - 1}')
+            if not any(low <= cycle <= high for cycle in taken for low, high in windows):
+                problems.append(f'{name}: no back-edge while the DMA wrote')
+            slow = flow_problems(events, region, [edge])
+            if slow:
+                problems.append(f'{name}: {len(slow)} slow steps, the first {slow[0]}')
+        return problems
+
+    return Case(prog, sim_check=sim_check,
+                plusargs=['+itcm_fixed=' + ','.join(fixed), zero_backedge_arg(pairs),
+                          '+commit_trace'])
+
+
 def model_run(prog, params, stop='stop', boot=BOOT, replay=()):
     """The program on the reference model, by default without interrupts."""
     from dv.model import sy_model

@@ -1,7 +1,7 @@
 from dv.model import isa
-from dv.tests.common import Case, align, counting_handler, emit, finish, fixed_write_windows, \
-    flow_problems, irq_script, line_bytes, log_events, nops, program, spare_in_bank, trace, \
-    wait_loop, zero_backedge_arg
+from dv.tests.common import Case, counting_handler, emit, finish, fixed_stream, fixed_write_windows, \
+    flow_problems, irq_script, line_bytes, log_events, placed_loop_setup, program, reserve_spare, \
+    spare_in_bank, trace, wait_loop, zero_backedge_arg
 COUNT = 20
 BODY = 12
 SPARE = 0x600      # lines whose first words the DMA rewrites, never run
@@ -33,13 +33,8 @@ def build(params):
     for move in (0, 1):
         for pad in range(min(4, params['issue_w'])):
             name = f'first_{move}_{pad}'
-            emit(prog, isa.Ref(lambda address, labels, name=name:
-                               isa.movk(2, labels[f'{name}_0']), f'movk {name} ls'))
-            align(prog)
-            nops(prog, pad)
-            prog.label(f'{name}_setup')
-            emit(prog, isa.loopi(0, f'{name}_0', f'{name}_{BODY - 1}', COUNT))
-            nops(prog, 2)
+            loads = [(2, f'{name}_0', f'movk {name} ls')]
+            placed_loop_setup(prog, name, 0, f'{name}_{BODY - 1}', COUNT, loads, pad)
             for k in range(BODY):
                 prog.label(f'{name}_{k}')
                 emit(prog, isa.mvc_to('ls0', 2) if k == move else isa.addi(5 + k % 4, 5 + k % 4, 1))
@@ -49,18 +44,14 @@ def build(params):
             runs.append(name)
             streams.append((name, move + 3))
     finish(prog)
-
-    here = prog.addr
-    prog.at(SPARE)
-    nops(prog, 2 * params['issue_w'])
-    prog.at(here)
+    reserve_spare(prog, params, SPARE)
 
     # the spare line of the same bank, counting lines L and L+1 as the two banks
     fixed = []
     for name, rest in streams:
         address = spare_in_bank(SPARE, line, labels[f'{name}_{rest}'])
         bursts = COUNT * BODY // BURST_CYCLES + 1
-        fixed.append(f'{labels[f"{name}_setup"]:x}:1:{address:x}:{BEATS}:{bursts}:2')
+        fixed.append(fixed_stream(labels[f'{name}_setup'], address, BEATS, bursts))
     script = irq_script(*[(labels[f'{name}_{packet}'], number, 0, 0, 0, 0, 0)
                           for name in runs for packet, number in RAISES])
     checks = []

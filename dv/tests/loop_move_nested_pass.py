@@ -1,6 +1,7 @@
 from dv.model import isa
-from dv.tests.common import Case, align, const, emit, finish, fixed_write_windows, line_bytes, \
-    nops, program, read_words, spare_in_bank, trace, wait_loop
+from dv.tests.common import Case, const, emit, finish, fixed_stream, fixed_write_windows, \
+    line_bytes, placed_loop_setup, program, read_words, reserve_spare, spare_in_bank, trace, \
+    wait_loop
 
 COUNT = 6            # outer passes
 LENGTH = 28          # outer body packets
@@ -40,15 +41,9 @@ def build(params):
             name = f'{traffic or "quiet"}_{pad}'
             log = LOG + len(runs) * 4 * COUNT
             const(prog, 20, log)
-            emit(prog, isa.Ref(lambda address, labels, name=name:
-                               isa.movk(3, labels[f'{name}_0']), f'movk {name} ls1'))
-            emit(prog, isa.Ref(lambda address, labels, name=name:
-                               isa.movk(2, labels[f'{name}_{inner_start}']), f'movk {name} ls0'))
-            align(prog)
-            nops(prog, pad)
-            prog.label(f'{name}_setup')
-            emit(prog, isa.loopi(1, f'{name}_0', f'{name}_{LENGTH - 1}', COUNT))
-            nops(prog, 2)
+            loads = [(3, f'{name}_0', f'movk {name} ls1'),
+                     (2, f'{name}_{inner_start}', f'movk {name} ls0')]
+            placed_loop_setup(prog, name, 1, f'{name}_{LENGTH - 1}', COUNT, loads, pad)
             for k in range(LENGTH):
                 prog.label(f'{name}_{k}')
                 if k == 0:
@@ -74,11 +69,7 @@ def build(params):
                     wait_loop(prog, 120)
             runs.append((name, traffic, log))
     finish(prog)
-
-    here = prog.addr
-    prog.at(SPARE)
-    nops(prog, 2 * params['issue_w'])
-    prog.at(here)
+    reserve_spare(prog, params, SPARE)
 
     # FIXED bursts from the setup on, a little longer than the loops run
     fixed = []
@@ -88,7 +79,7 @@ def build(params):
             address = spare_in_bank(SPARE, line, labels[f'{name}_{rest}'])
             if traffic == 'other_bank':
                 address = spare_in_bank(SPARE, line, labels[f'{name}_{rest}'] + line)
-            fixed.append(f'{labels[f"{name}_setup"]:x}:1:{address:x}:{BEATS}:{bursts}:2')
+            fixed.append(fixed_stream(labels[f'{name}_setup'], address, BEATS, bursts))
 
     def pass_figures(events, name):
         """Cycles of every outer pass from its q0 to the next q0, or to the
