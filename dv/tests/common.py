@@ -186,6 +186,27 @@ def counting_handler(prog, params, irq=1):
     prog.at(here)
 
 
+def waiting_irq_handler(prog, params, wait=0, irq=1):
+    """Handler of irq at 0x800 that counts its entries in r30, waits wait NOP packets and
+    returns."""
+    vector_entry(prog, params, irq, 'irq_handler')
+    here = prog.addr
+    prog.at(0x800)
+    prog.label('irq_handler')
+    emit(prog, isa.addi(30, 30, 1))
+    nops(prog, wait)
+    emit(prog, isa.reti())
+    nops(prog, 3)
+    prog.at(here)
+
+
+def enable_interrupts(prog, register):
+    """Set IER and CSR to 1 through register."""
+    emit(prog, isa.movk(register, 1))
+    emit(prog, isa.mvc_to('ier', register))
+    emit(prog, isa.mvc_to('csr', register))
+
+
 def nmi_counter(prog):
     """NMI handler in vector entry 0 that counts its entries in r21 and returns, so that its
     first packet commits in its first cycle in EX1."""

@@ -1,6 +1,6 @@
 from dv.model import isa
-from dv.tests.common import Case, const, emit, finish, irq_script, itcm_old_arg, \
-    itcm_rewrite_arg, log_events, nops, pass_words_problems, program, vector_entry
+from dv.tests.common import Case, const, emit, finish, irq_script, itcm_old_arg, itcm_rewrite_arg, \
+    log_events, nops, pass_words_problems, program, waiting_irq_handler
 
 BUS = 0x80000000
 COUNT = 6
@@ -18,15 +18,7 @@ def build(params):
 
     # The handler's first packet starts the DMA write of p6, and the handler
     # waits for its response before the return.
-    vector_entry(prog, params, 1, 'irq_handler')
-    here = prog.addr
-    prog.at(0x800)
-    prog.label('irq_handler')
-    emit(prog, isa.addi(30, 30, 1))
-    nops(prog, HANDLER_WAIT)
-    emit(prog, isa.reti())
-    nops(prog, 3)
-    prog.at(here)
+    waiting_irq_handler(prog, params, HANDLER_WAIT)
 
     const(prog, 10, BUS + 0x100)
     emit(prog, isa.movk(25, 0))

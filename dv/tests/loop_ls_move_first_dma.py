@@ -1,7 +1,7 @@
 from dv.model import isa
-from dv.tests.common import Case, counting_handler, emit, finish, fixed_stream, fixed_write_windows, \
-    flow_problems, irq_script, line_bytes, log_events, placed_loop_setup, program, reserve_spare, \
-    spare_in_bank, trace, wait_loop, zero_backedge_arg
+from dv.tests.common import Case, counting_handler, emit, enable_interrupts, finish, fixed_stream, \
+    fixed_write_windows, flow_problems, irq_script, line_bytes, log_events, placed_loop_setup, \
+    program, reserve_spare, spare_in_bank, trace, wait_loop, zero_backedge_arg
 COUNT = 20
 BODY = 12
 SPARE = 0x600      # lines whose first words the DMA rewrites, never run
@@ -19,9 +19,7 @@ def build(params):
     runs = []
     streams = []
 
-    emit(prog, isa.movk(1, 1))
-    emit(prog, isa.mvc_to('ier', 1))
-    emit(prog, isa.mvc_to('csr', 1))
+    enable_interrupts(prog, 1)
 
     # LOOP0 moves LS0 to its own value in its first or second packet in every
     # pass, so the next pass replays a head of 3 or 4 packets. The DMA writes

@@ -1,6 +1,6 @@
 from dv.model import isa
 from dv.tests.common import Case, emit, finish, irq_script, itcm_old_arg, itcm_rewrite_arg, \
-    log_events, nops, pass_words_problems, program, vector_entry
+    log_events, nops, pass_words_problems, program, waiting_irq_handler
 
 COUNT = 6
 BODY = 12
@@ -16,15 +16,7 @@ def build(params):
 
     # The handler's first packet starts the DMA write of p5 to p7, and the
     # handler waits for its response before the return.
-    vector_entry(prog, params, 1, 'irq_handler')
-    here = prog.addr
-    prog.at(0x800)
-    prog.label('irq_handler')
-    emit(prog, isa.addi(30, 30, 1))
-    nops(prog, HANDLER_WAIT)
-    emit(prog, isa.reti())
-    nops(prog, 3)
-    prog.at(here)
+    waiting_irq_handler(prog, params, HANDLER_WAIT)
 
     emit(prog, isa.Ref(lambda address, labels: isa.movk(2, labels[f'{name}_0']), 'movk ls0'))
     emit(prog, isa.movk(25, 0))

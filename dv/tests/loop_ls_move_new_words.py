@@ -1,6 +1,6 @@
 from dv.model import isa
-from dv.tests.common import Case, const, emit, finish, irq_script, itcm_old_arg, \
-    itcm_rewrite_arg, log_events, nops, pass_words_problems, program, vector_entry
+from dv.tests.common import Case, const, emit, finish, irq_script, itcm_old_arg, itcm_rewrite_arg, \
+    log_events, nops, pass_words_problems, program, waiting_irq_handler
 
 BUS = 0x80000000
 DEVICE = BUS + 0x100
@@ -30,15 +30,7 @@ def build(params):
     prog = program(params)
     name = 'words'
 
-    vector_entry(prog, params, 1, 'irq_handler')
-    here = prog.addr
-    prog.at(0x800)
-    prog.label('irq_handler')
-    emit(prog, isa.addi(30, 30, 1))
-    nops(prog, HANDLER_WAIT)
-    emit(prog, isa.reti())
-    nops(prog, 3)
-    prog.at(here)
+    waiting_irq_handler(prog, params, HANDLER_WAIT)
 
     const(prog, 10, DEVICE)
     emit(prog, isa.Ref(lambda address, labels: isa.movk(2, labels[f'{name}_0']), 'movk ls0'))

@@ -1,7 +1,7 @@
 from dv.model import isa
-from dv.tests.common import Case, align, backedge_problems, emit, finish, irq_script, \
-    itcm_old_arg, itcm_rewrite_arg, log_events, nops, pass_words_problems, program, trace, \
-    vector_entry
+from dv.tests.common import Case, align, backedge_problems, emit, enable_interrupts, finish, \
+    irq_script, itcm_old_arg, itcm_rewrite_arg, log_events, nops, pass_words_problems, program, \
+    trace, waiting_irq_handler
 
 OUTER_COUNT = 3
 INNER_COUNT = 8
@@ -19,19 +19,9 @@ def build(params):
     # The handler's first packet starts the DMA writes of the lines of i0 and
     # of the end packet, and the handler waits for their responses before the
     # return.
-    vector_entry(prog, params, 1, 'irq_handler')
-    here = prog.addr
-    prog.at(0x800)
-    prog.label('irq_handler')
-    emit(prog, isa.addi(30, 30, 1))
-    nops(prog, HANDLER_WAIT)
-    emit(prog, isa.reti())
-    nops(prog, 3)
-    prog.at(here)
+    waiting_irq_handler(prog, params, HANDLER_WAIT)
 
-    emit(prog, isa.movk(4, 1))
-    emit(prog, isa.mvc_to('ier', 4))
-    emit(prog, isa.mvc_to('csr', 4))
+    enable_interrupts(prog, 4)
 
     # The irq taken at q0 of outer pass 2 returns into the outer head, so that
     # pass records nothing and its inner loop reads i0 and the end packet from

@@ -1,6 +1,6 @@
 from dv.model import isa
-from dv.tests.common import Case, emit, finish, irq_script, itcm_old_arg, itcm_rewrite_arg, \
-    log_events, nops, pass_words_problems, program, vector_entry
+from dv.tests.common import Case, emit, enable_interrupts, finish, irq_script, itcm_old_arg, \
+    itcm_rewrite_arg, log_events, nops, pass_words_problems, program, waiting_irq_handler
 
 OUTER_COUNT = 3
 INNER_COUNT = 6
@@ -17,18 +17,9 @@ def build(params):
     prog = program(params)
     blocks = []
 
-    vector_entry(prog, params, 1, 'irq_handler')
-    here = prog.addr
-    prog.at(0x800)
-    prog.label('irq_handler')
-    emit(prog, isa.addi(30, 30, 1))
-    emit(prog, isa.reti())
-    nops(prog, 3)
-    prog.at(here)
+    waiting_irq_handler(prog, params)
 
-    emit(prog, isa.movk(4, 1))
-    emit(prog, isa.mvc_to('ier', 4))
-    emit(prog, isa.mvc_to('csr', 4))
+    enable_interrupts(prog, 4)
 
     # Outer pass 2 records nothing, after a move of the outer LS to its own
     # value in q2 or after an irq return into its head. The inner loop set up
