@@ -174,6 +174,42 @@ def fault_log_check(prog, log, expected):
     return check
 
 
+def far_targets(prog, address, names, pad=3):
+    """At address, the target of each named re-armed B, which branches back to name_back."""
+    prog.at(address)
+    for name in names:
+        prog.label(f'{name}_target')
+        emit(prog, isa.addi(15, 15, 1))
+        emit(prog, isa.b(f'{name}_back'))
+        nops(prog, pad)
+
+
+def nmi_count_problems(case_dir, expected):
+    """Whether the testbench raised and measured expected NMI entries."""
+    raised = len(pin_cycles(case_dir))
+    measured = len(sim_lines(case_dir, 'IRQ latency:'))
+    if raised != expected or measured != raised:
+        return [f'{raised} NMIs raised and {measured} entries measured, '
+                f'expected {expected} of each']
+    return []
+
+
+def return_target_problems(case_dir, targets, what='a re-armed target'):
+    """Whether an interrupt returned to one of targets."""
+    returns = {pc for _, _, pc in log_events(case_dir, 'I')}
+    if not targets & returns:
+        return [f'no NMI was taken at {what}']
+    return []
+
+
+def rearm_nmi_check(expected, targets, what='a re-armed target'):
+    """sim_check of expected NMI entries, one of which returns to a target."""
+    def sim_check(case_dir, result, params):
+        return (nmi_count_problems(case_dir, expected)
+                + return_target_problems(case_dir, targets, what))
+    return sim_check
+
+
 def counting_handler(prog, params, irq=1):
     """Handler of irq at 0x800 that counts its entries in r20 and returns."""
     vector_entry(prog, params, irq, 'irq_handler')

@@ -1,7 +1,7 @@
 from dv.model import isa
-from dv.tests.common import NMI_LINE, Case, bank_layout, const, delay_fault, emit, \
-    fault_log_check, fault_operands, finish, irq_script, log_events, nmi_counter, nops, \
-    pin_cycles, program, retrying_handler, sim_lines
+from dv.tests.common import NMI_LINE, Case, bank_layout, const, delay_fault, emit, far_targets, \
+    fault_log_check, fault_operands, finish, irq_script, nmi_counter, program, rearm_nmi_check, \
+    retrying_handler
 
 LOG = 0x3000
 FAR = 0x2000     # targets, past the lines that fetch holds after the re-arm
@@ -59,12 +59,7 @@ def build(params):
         emit(prog, isa.st(register, 18, 1, pi=True))
     finish(prog)
 
-    prog.at(FAR)
-    for _, name in far:
-        prog.label(f'{name}_target')
-        emit(prog, isa.addi(15, 15, 1))
-        emit(prog, isa.b(f'{name}_back'))
-        nops(prog, 11)
+    far_targets(prog, FAR, [name for _, name in far], 11)
 
     # Each return raises the NMI a cycle later than the one before, from the
     # commit four packets ahead of the RETE.
@@ -73,19 +68,8 @@ def build(params):
     stream = f'+dma_stream={STREAM_BASE + BANK * width:x}:0:16'
     loaded = {labels[f'{name}_target'] for slot, name in far if slot == 1}
 
-    def sim_check(case_dir, result, params):
-        problems = []
-        raised = len(pin_cycles(case_dir))
-        measured = len(sim_lines(case_dir, 'IRQ latency:'))
-        if raised != len(expected) or measured != raised:
-            problems.append(f'{raised} NMIs raised and {measured} entries measured, '
-                            f'expected {len(expected)} of each')
-        returns = {pc for _, _, pc in log_events(case_dir, 'I')}
-        if not loaded & returns:
-            problems.append('no NMI was taken at a target re-armed with three packets owed')
-        return problems
-
     return Case(prog, interrupts=True, check=fault_log_check(prog, LOG, expected),
-                sim_check=sim_check,
+                sim_check=rearm_nmi_check(len(expected), loaded,
+                                          'a target re-armed with three packets owed'),
                 plusargs=[script, stream, '+ack_check', f'+latency_lines={1 << NMI_LINE:x}',
                           f'+latency_max={LIMIT}', '+irq_wait_max=3000'])

@@ -1,7 +1,8 @@
 from dv.model import isa
-from dv.tests.common import NMI_LINE, Case, const, emit, fault_log_check, \
-    fault_operands, finish, fixed_write_windows, irq_script, line_bytes, log_events, \
-    nmi_counter, nops, pin_cycles, program, retrying_handler, sim_lines, wait_loop, wide_packet
+from dv.tests.common import NMI_LINE, Case, const, emit, far_targets, fault_log_check, \
+    fault_operands, finish, fixed_write_windows, irq_script, line_bytes, nmi_count_problems, \
+    nmi_counter, pin_cycles, program, retrying_handler, return_target_problems, wait_loop, \
+    wide_packet
 
 LOG = 0x3000
 LOADS = 0x500
@@ -76,12 +77,7 @@ def build(params):
             expected.append((name, cause, 4 - position))
     finish(prog)
 
-    prog.at(FAR)
-    for name, _ in cases:
-        prog.label(f'{name}_target')
-        emit(prog, isa.addi(15, 15, 1))
-        emit(prog, isa.b(f'{name}_back'))
-        nops(prog, 3)
+    far_targets(prog, FAR, [name for name, _ in cases])
 
     # The NMI rises offset cycles after the commit of the packet two ahead of
     # the RETE, and the DMA writes single bytes of the ITCM from the B on, so
@@ -95,12 +91,7 @@ def build(params):
     targets = {labels[f'{name}_target'] for name, _ in cases}
 
     def sim_check(case_dir, result, params):
-        problems = []
-        raised = len(pin_cycles(case_dir))
-        measured = len(sim_lines(case_dir, 'IRQ latency:'))
-        if raised != len(cases) or measured != raised:
-            problems.append(f'{raised} NMIs raised and {measured} entries measured, '
-                            f'expected {len(cases)} of each')
+        problems = nmi_count_problems(case_dir, len(cases))
         windows = fixed_write_windows(case_dir)
         if len(windows) != len(cases):
             problems.append(f'{len(windows)} runs of FIXED ITCM writes for {len(cases)} returns')
@@ -108,10 +99,7 @@ def build(params):
                    if not any(low <= pin <= high for low, high, _ in windows)]
         if outside:
             problems.append(f'NMIs raised outside the FIXED ITCM writes at cycles {outside}')
-        returns = {pc for _, _, pc in log_events(case_dir, 'I')}
-        if not targets & returns:
-            problems.append('no NMI was taken at a re-armed target')
-        return problems
+        return problems + return_target_problems(case_dir, targets)
 
     return Case(prog, interrupts=True, check=fault_log_check(prog, LOG, expected),
                 sim_check=sim_check,

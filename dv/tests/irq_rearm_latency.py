@@ -1,6 +1,6 @@
 from dv.model import isa
-from dv.tests.common import NMI_LINE, Case, emit, fault_operands, finish, irq_script, log_events, \
-    nmi_counter, nops, pin_cycles, program, retrying_handler, sim_lines
+from dv.tests.common import NMI_LINE, Case, emit, far_targets, fault_operands, finish, irq_script, \
+    nmi_counter, program, rearm_nmi_check, retrying_handler
 
 LOG = 0x3000
 FAR = 0x2000     # targets, past the lines that fetch holds after the re-arm
@@ -32,12 +32,7 @@ def build(params):
         names.append(name)
     finish(prog)
 
-    prog.at(FAR)
-    for name in names:
-        prog.label(f'{name}_target')
-        emit(prog, isa.addi(15, 15, 1))
-        emit(prog, isa.b(f'{name}_back'))
-        nops(prog, 3)
+    far_targets(prog, FAR, names)
 
     # Each return raises the NMI a cycle later than the one before, from the
     # commit two packets ahead of the RETE.
@@ -45,18 +40,6 @@ def build(params):
     script = irq_script((labels['exception_return'] - 8, 0, NMI_LINE, 0, DELAYS - 1, 0, 0))
     targets = {labels[f'{name}_target'] for name in names}
 
-    def sim_check(case_dir, result, params):
-        problems = []
-        raised = len(pin_cycles(case_dir))
-        measured = len(sim_lines(case_dir, 'IRQ latency:'))
-        if raised != DELAYS or measured != raised:
-            problems.append(f'{raised} NMIs raised and {measured} entries measured, '
-                            f'expected {DELAYS} of each')
-        returns = {pc for _, _, pc in log_events(case_dir, 'I')}
-        if not targets & returns:
-            problems.append('no NMI was taken at a re-armed target')
-        return problems
-
-    return Case(prog, interrupts=True, sim_check=sim_check,
+    return Case(prog, interrupts=True, sim_check=rearm_nmi_check(DELAYS, targets),
                 plusargs=[script, '+ack_check', f'+latency_lines={1 << NMI_LINE:x}',
                           f'+latency_max={LIMIT}', '+irq_wait_max=3000'])

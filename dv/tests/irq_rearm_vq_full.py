@@ -1,7 +1,7 @@
 from dv.model import isa
 from dv.tests.common import EXC_ENTRY, NMI_LINE, SCRATCH_V, Case, bank_layout, const, emit, \
-    fault_log_check, fault_operands, finish, irq_script, log_events, nmi_counter, nops, \
-    pin_cycles, program, sim_lines, strided_size, vector_entry
+    far_targets, fault_log_check, fault_operands, finish, irq_script, nmi_counter, program, \
+    rearm_nmi_check, strided_size, vector_entry
 
 LOG = 0x3000
 FAR = 0x2000
@@ -63,12 +63,7 @@ def build(params):
         names.append(name)
     finish(prog)
 
-    prog.at(FAR)
-    for name in names:
-        prog.label(f'{name}_target')
-        emit(prog, isa.addi(15, 15, 1))
-        emit(prog, isa.b(f'{name}_back'))
-        nops(prog, 3)
+    far_targets(prog, FAR, names)
 
     labels = prog.labels
     script = irq_script(*[(labels['exception_return'], count, NMI_LINE, delay, delay, 0, 0)
@@ -76,19 +71,7 @@ def build(params):
     targets = {labels[f'{name}_target'] for name in names}
     expected = [(name, MISALIGNED, 3) for name in names]
 
-    def sim_check(case_dir, result, params):
-        problems = []
-        raised = len(pin_cycles(case_dir))
-        measured = len(sim_lines(case_dir, 'IRQ latency:'))
-        if raised != len(names) or measured != raised:
-            problems.append(f'{raised} NMIs raised and {measured} entries measured, '
-                            f'expected {len(names)} of each')
-        returns = {pc for _, _, pc in log_events(case_dir, 'I')}
-        if not targets & returns:
-            problems.append('no NMI was taken at a re-armed target')
-        return problems
-
     return Case(prog, interrupts=True, check=fault_log_check(prog, LOG, expected),
-                sim_check=sim_check,
+                sim_check=rearm_nmi_check(len(names), targets),
                 plusargs=[script, '+ack_check', f'+latency_lines={1 << NMI_LINE:x}',
                           f'+latency_max={LIMIT}', '+irq_wait_max=3000'])

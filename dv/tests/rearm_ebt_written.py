@@ -1,6 +1,6 @@
 from dv.model import isa
-from dv.tests.common import EXC_ENTRY, Case, emit, expect_words, fault_operands, finish, nops, \
-    program, vector_entry
+from dv.tests.common import EXC_ENTRY, Case, emit, expect_words, far_targets, fault_operands, \
+    finish, nops, program, vector_entry
 
 LOG = 0x3000
 FAR = 0x2000
@@ -62,12 +62,7 @@ def build(params):
         names.append(name)
     finish(prog)
 
-    prog.at(FAR)
-    for name in names:
-        prog.label(f'{name}_target')
-        emit(prog, isa.addi(15, 15, 1))
-        emit(prog, isa.b(f'{name}_back'))
-        nops(prog, 3)
+    far_targets(prog, FAR, names)
 
     labels = prog.labels
 
