@@ -194,7 +194,8 @@ register file bypass, so F0 requests its lines one cycle after the commit.
 When the target has to be fetched, a taken BR leaves one empty EX1 cycle after
 its third delay packet, and its target enters EX1 5 cycles after the commit
 (4 for B and the returns). The empty cycle is no packet boundary for
-interrupts. An AXI master access goes out only in a
+interrupts. Exception entry requests the vector line in its take cycle, so
+the vector entry enters EX1 4 cycles after the take. An AXI master access goes out only in a
 cycle in which its packet could otherwise commit, and from then on the packet
 is not pre-empted.
 

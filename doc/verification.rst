@@ -316,6 +316,11 @@ faults in each delay position, near and far targets, and loads in the first
 two delay packets of RETE and in the re-armed second delay packet from a DTCM
 bank that the DMA streams into.
 
+``exception_entry_timing`` raises a write collision at every op offset of a
+line outside any shadow. The vector entry of the exception must commit first
+after the fault, 4 cycles after the take, because F0 requests the vector line
+in the take cycle.
+
 ``irq_rearm_shadow_loads`` fills every shadow position that may hold a scalar
 load or store, all on one DTCM bank. A misaligned access in delay packet 1 or
 2 of a B faults, so RETE re-arms the B with EBD 3 or 2, and the re-armed
