@@ -148,6 +148,18 @@ def fault_operands(prog):
     emit(prog, isa.cmpi(3, 0, 0, 'eq'))
 
 
+def collision_at(prog, line, offset, label):
+    """fault_operands, then at op offset offset of a line, after four ADDIs and padding NOPs,
+    a two-op packet at label that raises a write collision while p3 is set."""
+    fault_operands(prog)
+    for _ in range(4):
+        emit(prog, isa.addi(5, 5, 1))
+    while prog.addr % line != 4 * offset:
+        emit(prog, isa.nop())
+    prog.label(label)
+    emit(prog, isa.mvc_from(13, 'lc0'), isa.addi(13, 13, 1, g=('p', 3)))
+
+
 def delay_fault(prog, name, branch, slot, fault):
     """A branch packet whose delay packet number slot (1 to 3) is fault, then a packet that the
     branch skips and the target. Labels name_fault and name_target."""

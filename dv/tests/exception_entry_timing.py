@@ -1,5 +1,5 @@
 from dv.model import isa
-from dv.tests.common import EXC_ENTRY, Case, emit, fault_operands, finish, line_bytes, program, \
+from dv.tests.common import EXC_ENTRY, Case, collision_at, emit, finish, line_bytes, program, \
     retrying_handler, trace
 
 LOG = 0x3000
@@ -26,13 +26,7 @@ def build(params):
     faults = []
     for offset in range(ops):
         name = f'fault_{offset}'
-        fault_operands(prog)
-        for _ in range(4):
-            emit(prog, isa.addi(5, 5, 1))
-        while prog.addr % line != 4 * offset:
-            emit(prog, isa.nop())
-        prog.label(name)
-        emit(prog, isa.mvc_from(13, 'lc0'), isa.addi(13, 13, 1, g=('p', 3)))
+        collision_at(prog, line, offset, name)
         emit(prog, isa.addi(10, 10, 1))
         faults.append(name)
     finish(prog)

@@ -1,6 +1,6 @@
 from dv.model import isa
-from dv.tests.common import Case, align, const, emit, expect_words, fault_operands, finish, \
-    label_address, line_bytes, nops, program, retrying_handler, trace, wide_packet
+from dv.tests.common import Case, align, collision_at, const, emit, expect_words, fault_operands, \
+    finish, label_address, line_bytes, nops, program, retrying_handler, trace, wide_packet
 
 VECTOR_BASE = 0x5000
 LOG = 0x3000
@@ -74,13 +74,7 @@ def timed_returns(params, rearm):
         # k of its line, and RETE of the handler returns to it with EBD 0.
         for offset in range(ops):
             name = f'fault_{offset}'
-            fault_operands(prog)
-            for _ in range(4):
-                emit(prog, isa.addi(5, 5, 1))
-            while prog.addr % line != 4 * offset:
-                emit(prog, isa.nop())
-            prog.label(f'{name}_fault')
-            emit(prog, isa.mvc_from(13, 'lc0'), isa.addi(13, 13, 1, g=('p', 3)))
+            collision_at(prog, line, offset, f'{name}_fault')
             prog.label(f'{name}_next')
             emit(prog, isa.addi(10, 10, 1))
             faults.append(name)
