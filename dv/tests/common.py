@@ -96,6 +96,16 @@ def skipping_handler(prog, params, resume_reg=29):
     prog.at(here)
 
 
+EXCEPTION_LOG = ('ecause', 'ebd', 'ebt', 'epc')  # the registers that retrying_code logs
+
+
+def log_registers(prog, registers, log_reg):
+    """Stores the named control registers through log_reg with post-increment, by r26."""
+    for register in registers:
+        emit(prog, isa.mvc_from(26, register))
+        emit(prog, isa.st(26, log_reg, 1, pi=True))
+
+
 def logging_handler(prog, params, registers, log_reg=18, resume_reg=29):
     """Exception handler that logs the named control registers through log_reg and returns to
     the address in resume_reg."""
@@ -103,9 +113,7 @@ def logging_handler(prog, params, registers, log_reg=18, resume_reg=29):
     here = prog.addr
     prog.at(0x800)
     prog.label('exception_handler')
-    for register in registers:
-        emit(prog, isa.mvc_from(26, register))
-        emit(prog, isa.st(26, log_reg, 1, pi=True))
+    log_registers(prog, registers, log_reg)
     emit(prog, isa.mvc_to('epc', resume_reg))
     emit(prog, isa.rete())
     nops(prog, 3)
@@ -128,9 +136,7 @@ def retrying_code(prog, name, log_reg=18, rete_ops=(), rete_delay=(), pad=0):
     name_clear (the first packet after the log) and name_return (the RETE). rete_ops join
     the RETE packet, and pad NOP packets go between the clearing packets and the RETE."""
     prog.label(f'{name}_handler')
-    for register in ('ecause', 'ebd', 'ebt', 'epc'):
-        emit(prog, isa.mvc_from(26, register))
-        emit(prog, isa.st(26, log_reg, 1, pi=True))
+    log_registers(prog, EXCEPTION_LOG, log_reg)
     prog.label(f'{name}_clear')
     emit(prog, isa.andi(12, 12, -4))
     emit(prog, isa.cmpi(3, 0, 0, 'ne'))

@@ -1,6 +1,6 @@
 from dv.model import isa
-from dv.tests.common import Case, const, emit, expect_words, finish, logging_handler, nops, \
-    program
+from dv.tests.common import EXCEPTION_LOG, Case, const, emit, expect_words, finish, \
+    logging_handler, nops, program
 
 LOG = 0x3000
 ILLEGAL = 1
@@ -10,7 +10,7 @@ def build(params):
     prog = program(params)
 
     # The exception handler logs ECAUSE, EBD, EBT and EPC and resumes at r29.
-    logging_handler(prog, params, ('ecause', 'ebd', 'ebt', 'epc'))
+    logging_handler(prog, params, EXCEPTION_LOG)
 
     const(prog, 18, LOG)
     const(prog, 10, 0x500)

@@ -1,7 +1,7 @@
 from dv.model import isa
-from dv.tests.common import EXC_ENTRY, NMI_LINE, SCRATCH_V, Case, bank_layout, const, emit, \
-    far_targets, fault_log_check, fault_operands, finish, irq_script, nmi_counter, program, \
-    rearm_nmi_check, strided_size, vector_entry
+from dv.tests.common import EXC_ENTRY, EXCEPTION_LOG, NMI_LINE, SCRATCH_V, Case, bank_layout, \
+    const, emit, far_targets, fault_log_check, fault_operands, finish, irq_script, log_registers, \
+    nmi_counter, program, rearm_nmi_check, strided_size, vector_entry
 
 LOG = 0x3000
 FAR = 0x2000
@@ -29,9 +29,7 @@ def build(params):
     here = prog.addr
     prog.at(0x800)
     prog.label('exception_handler')
-    for register in ('ecause', 'ebd', 'ebt', 'epc'):
-        emit(prog, isa.mvc_from(26, register))
-        emit(prog, isa.st(26, 18, 1, pi=True))
+    log_registers(prog, EXCEPTION_LOG, 18)
     emit(prog, isa.andi(12, 12, -4))
     emit(prog, isa.cmpi(3, 0, 0, 'ne'))
     for k in range(depth - 3):

@@ -1,6 +1,6 @@
 from dv.model import isa
-from dv.tests.common import EXC_ENTRY, Case, emit, expect_words, far_targets, fault_operands, \
-    finish, nops, program, vector_entry
+from dv.tests.common import EXC_ENTRY, EXCEPTION_LOG, Case, emit, expect_words, far_targets, \
+    fault_operands, finish, log_registers, nops, program, vector_entry
 
 LOG = 0x3000
 FAR = 0x2000
@@ -26,9 +26,7 @@ def build(params):
     here = prog.addr
     prog.at(0x800)
     prog.label('exception_handler')
-    for register in ('ecause', 'ebd', 'ebt', 'epc'):
-        emit(prog, isa.mvc_from(26, register))
-        emit(prog, isa.st(26, 18, 1, pi=True))
+    log_registers(prog, EXCEPTION_LOG, 18)
     emit(prog, isa.andi(12, 12, -4))
     emit(prog, isa.alu(17, 17, 25, 'xor'))
     emit(prog, isa.mvc_from(27, 'ebt'))
